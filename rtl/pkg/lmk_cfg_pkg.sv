@@ -1,0 +1,143 @@
+// Configuration and status bundles between the register block and the units.
+package lmk_cfg_pkg;
+
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+
+  // FRONT END
+  localparam int unsigned HIST_BINS = 4;
+  localparam int unsigned HIST_W = 18;
+
+  typedef struct packed {
+    logic [3:0]          dc_shift;      // 0 = DC removal off
+    logic [31:0]         gps_fcw;       // mixer frequency word, cycles per input sample
+    logic [31:0]         glo_fcw;
+    logic [3:0]          gps_shift;     // requantizer right shift
+    logic [3:0]          glo_shift;
+    logic                agc_manual;
+    logic [GAIN_W-1:0]   gain_manual;
+    logic [GAIN_W-1:0]   gain_min;
+    logic [GAIN_W-1:0]   gain_max;
+    logic [3:0]          agc_window;    // window of 2^(8 + agc_window) master strobes
+    logic [HIST_W-1:0]   agc_target;    // wanted count of the top bin over a window
+    logic [HIST_W-1:0]   agc_deadband;
+  } dfe_cfg_t;
+
+  typedef struct packed {
+    logic [HIST_BINS-1:0][HIST_W-1:0] hist;   // last complete window
+    logic [GAIN_W-1:0]                gain;
+    logic                             strobe_error;  // sticky until cleared
+  } dfe_status_t;
+
+  typedef struct packed {
+    logic [NUM_ANT-1:0]  ant_enable;
+    logic [ANT_W-1:0]    master;
+    logic                strobe_error_clear;  // one-cycle pulse
+  } fe_cfg_t;
+
+  // SCHEDULER
+  typedef struct packed {
+    logic        scrub_enable;
+    logic [15:0] scrub_interval;   // cycles between scrub accesses
+  } sched_cfg_t;
+
+  typedef struct packed {
+    logic [BLOCK_W-1:0] gps_block;   // newest complete block of each band
+    logic [BLOCK_W-1:0] glo_block;
+    logic               init_done;   // context memory initialized
+    logic [15:0]        corrected;   // single-bit errors corrected, saturating
+    logic [15:0]        uncorrected; // double-bit errors, saturating
+    logic [15:0]        late;        // late updates dropped, saturating
+    logic [15:0]        overruns;    // ring overruns, saturating
+  } sched_status_t;
+
+  // HOST ACCESS TO SLOTS
+  typedef enum logic [2:0] {
+    SLOT_OP_READ        = 3'd0,
+    SLOT_OP_WRITE       = 3'd1,
+    SLOT_OP_ARM         = 3'd2,
+    SLOT_OP_DISABLE     = 3'd3,
+    SLOT_OP_COMMIT_RATE = 3'd4,
+    SLOT_OP_COMMIT_MODE = 3'd5
+  } slot_op_e;
+
+  typedef struct packed {
+    logic                  valid;
+    slot_op_e              op;
+    logic [SLOT_W-1:0]     slot;
+    logic [CTX_ADDR_W-1:0] word;
+    logic                  hi;       // upper half of the word
+    logic [31:0]           wdata;
+    logic [3:0]            strb;
+    ctx_rate_a_t           rate_a;   // staging contents for a commit
+    ctx_rate_b_t           rate_b;
+    ctx_mode_t             mode;
+  } slot_req_t;
+
+  typedef struct packed {
+    logic        valid;    // one-cycle pulse, the request has taken effect
+    logic        error;    // refused
+    logic [31:0] rdata;
+  } slot_rsp_t;
+
+  typedef struct packed {
+    slot_state_e        state;
+    logic [GEN_W-1:0]   generation;
+    logic               rate_pending;
+    logic               mode_pending;
+    logic               start_missed;   // sticky flags from here on
+    logic               rate_late;
+    logic               mode_late;
+    logic               refused;
+    logic               fault;
+    logic               resync;
+  } slot_status_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [5:0]        clear;   // W1C mask of the sticky flags, in slot_status_t order
+    logic              valid;
+  } slot_clear_t;
+
+  // TIMEBASE
+  typedef struct packed {
+    logic               tic_periodic;
+    logic [TIME_W-1:0]  tic_first;     // input sample of the first periodic TIC
+    logic [31:0]        tic_period;    // input samples, a multiple of 4, at least 40,000
+    logic               tic_request;   // one-cycle pulse, software TIC
+    logic               pps_enable;
+    logic [TIME_W-1:0]  pps_time;      // cycle time of the first edge
+    logic [31:0]        pps_width;     // cycles
+    logic [TIME_W-1:0]  pps_period;    // cycle time units
+    logic [NUM_EVENT-1:0]      event_enable;
+    logic [NUM_EVENT-1:0][1:0] event_edge;  // 1 rising, 2 falling, 3 both
+  } tbase_cfg_t;
+
+  typedef struct packed {
+    logic [TIME_W-1:0]  sample;        // input sample counter
+    logic [15:0]        tic_number;    // last TIC closed
+    logic [15:0]        tic_skipped;   // saturating
+    logic [NUM_EVENT-1:0][15:0] event_missed;
+  } tbase_status_t;
+
+  // RECORDS
+  typedef struct packed {
+    logic               enable;
+    logic               restart;       // one-cycle pulse
+    logic [31:0]        base;          // 64-byte aligned
+    logic [15:0]        size;          // records in the ring, at least 2
+    logic [15:0]        rd_index;      // software read index
+    logic [15:0]        coal_count;    // raise the record interrupt after this many records
+    logic [31:0]        coal_timeout;  // or this many cycles after the oldest unreported one
+  } rec_cfg_t;
+
+  typedef struct packed {
+    logic [15:0]                   wr_index;
+    logic                          stopped;      // halted by an error response
+    logic                          idle;         // no burst outstanding
+    logic [7:0][15:0]              drops;        // per record type, saturating
+    logic [31:0]                   next_seq;     // next sequence number
+    logic                          irq;          // coalesced record interrupt request
+  } rec_status_t;
+
+endpackage
