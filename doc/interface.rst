@@ -1,0 +1,163 @@
+=====================================
+Limerick-GNSS interface specification
+=====================================
+
+Limerick-GNSS is the digital baseband of a four-antenna GPS C/A and GLONASS L1OF receiver.
+It takes 4-bit complex samples from four front ends, tracks up to 48 signals (a slot is one signal on one antenna) on twelve time-multiplexed correlator engines, and writes dumps, measurements and status as 64-byte records into a ring in host memory.
+Software configures it through a 32-bit AXI4-Lite register slave.
+
+This document describes what is seen at the ports and registers.
+The sections included at the end give the rules of each part in enough detail to build a bit-accurate model.
+
+Clock and reset
+===============
+
+There is one clock, ``clk_i``, at 80 MHz.
+``rst_ni`` is asynchronous and active low, and it is released inside the block through a two-stage reset synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises.
+
+While the block is in reset:
+
+* no AXI port accepts or issues a transfer (every ready and valid output is low),
+* ``fe_gain_o`` shows the manual gain reset value, and ``irq_o`` and ``pps_o`` are low.
+
+After reset the scheduler writes a valid all-zero codeword into every context word (32 cycles), and the register slave holds its ready outputs low until that is done.
+Every slot is then idle, every register holds its reset value and software must configure the block again.
+Memory contents other than the context (the record FIFO) are not initialized and are never read before they are written.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``fe_valid_i``
+     - in
+     - 4
+     - sample enable per antenna, nominally high every second cycle
+   * - ``fe_i_i``, ``fe_q_i``
+     - in
+     - 4 x 4
+     - two's complement I and Q per antenna, sampled in cycles where the master strobe is high
+   * - ``fe_gain_o``
+     - out
+     - 4 x 6
+     - gain word per antenna
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (the register map is in the registers section)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write master, 32-bit address, 64-bit data, 8-beat INCR bursts, ID 0, no read channels
+   * - ``irq_o``
+     - out
+     - 4
+     - level interrupts: 0 records, 1 search and time, 2 tracking, 3 errors
+   * - ``pps_o``
+     - out
+     - 1
+     - pulse per second
+   * - ``event_i``
+     - in
+     - 2
+     - asynchronous event inputs
+
+Front-end strobe contract
+=========================
+
+The four front ends share one reference.
+FE_CTRL.master selects the antenna whose ``fe_valid_i`` is the master strobe (antenna 0 after reset).
+All four antennas are sampled in every cycle in which the master strobe is high, and each such cycle is one input sample.
+Input samples are numbered from 0 at the first master strobe after reset, and this numbering is the time base of every measurement.
+
+The strobe must not be high in two consecutive cycles for more than a short burst.
+A faster strobe makes blocks complete faster than rounds can serve them, which the scheduler reports as a ring overrun.
+For an enabled antenna (FE_CTRL.ant_enable) whose ``fe_valid_i`` differs from the master strobe in any cycle, the antenna's STROBE_ERR bit is set and the error interrupt is raised.
+A disabled antenna is still sampled on the master strobe.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - AXI-Lite read and write in the same cycle
+     - given in the registers section
+   * - A register write and a hardware update of the same register
+     - given in the registers section (a set from hardware wins over a W1C clear in the same cycle)
+   * - Host commit and the per-round copy of request numbers
+     - decided by the cycle of BVALID against the copy cycle (tracking section)
+   * - A rate or mode update and its target epoch in the same block
+     - applied if the copy used for the block shows it, else late (tracking section)
+   * - A TIC on the sample of a dump
+     - both happen, the latch sees the state after the dump (tracking section)
+   * - Host access to a slot word and an engine store or the scrubber
+     - the bank port serves one at a time, and the order is free (scheduler section)
+   * - Two sources offering a record in the same cycle
+     - the record unit arbitrates, and the order is free (records section)
+   * - A clone request and a shadow write of the same slot
+     - the clone is a later feature, and the order is free
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - Single-bit context error (load, host read or scrub)
+     - corrected, written back, counted in CTX_CORRECTED
+   * - Double-bit context error
+     - slot faulted, one FAULT status record, CTX_UNCORRECTED counts, error interrupt
+   * - Late shadow update
+     - dropped, counted in LATE_UPDATES, slot flag, tracking interrupt
+   * - Commit into a pending channel, a hardware-owned channel or a slot that is neither armed nor running
+     - SLVERR and the slot's refused flag
+   * - Start block missed
+     - slot returns to idle, start-missed flag, status record, tracking interrupt
+   * - Ring overrun
+     - counted, error record, error interrupt, running slots skip the missed blocks with the invalid flag
+   * - Strobe mismatch
+     - STROBE_ERR bit, error record, error interrupt
+   * - Record FIFO full
+     - record dropped, counted per type, sequence gap, error interrupt
+   * - AXI write error response
+     - writer stops, sticky stopped status, error interrupt until software restarts the ring
+   * - Invalid slot parameter at arm
+     - SLVERR, slot unchanged
+   * - Slot disabled mid-integration
+     - no further dumps, accumulators discarded, one DISABLED status record
+   * - Event faster than its tag queue
+     - counted as missed, error record, error interrupt
+   * - TIC due while the previous one is open
+     - TIC skipped, counted, error record, error interrupt
+   * - Slot stops before its TIC latch
+     - the TIC closes on time and its record marks the slot missing
+
+.. include:: interface/tracking.rst
+.. include:: interface/dfe.rst
+.. include:: interface/cgen.rst
+.. include:: interface/sched.rst
+.. include:: interface/corr.rst
+.. include:: interface/time.rst
+.. include:: interface/records.rst
+.. include:: interface/registers.rst

@@ -1,0 +1,1339 @@
+Registers
+=========
+
+The host reaches the baseband through a 32-bit AXI4-Lite slave with a 16-bit byte address.
+Every register is 32 bits wide and word aligned.
+The register block holds the configuration of the front ends, timebase and record writer in its own flops, keeps the interrupt status, and forwards every slot window access to the scheduler's host port.
+The addresses, field positions and reset values below are also given in the register package and in the C register header, and a test keeps the two in step.
+
+Access types:
+
+* RO: read only. A write answers SLVERR and changes nothing.
+* RW: read and write. Reserved bits read 0 and ignore writes.
+* W1C: a 1 written to a bit clears it, a 0 leaves it.
+* WO: write only. The write acts once and a read returns 0 with OKAY.
+
+Bus protocol
+------------
+
+Handshakes
+~~~~~~~~~~
+
+No AXI handshake takes place while the block is in reset.
+After reset, AWREADY, WREADY and ARREADY stay low until the cycle after the scheduler reports that the context memory is initialized, which takes at most a few hundred cycles.
+From then on the slave accepts one write and one read at a time.
+The write address and write data may arrive in either order or together, and a second write is not accepted until the first one's B handshake has completed.
+A second read is not accepted until the first one's R handshake has completed.
+AWPROT and ARPROT are ignored.
+
+A response is OKAY or SLVERR, and the slave never answers DECERR.
+SLVERR is returned for:
+
+* an address that is not mapped, including every address of a region not built in this release,
+* a misaligned address (bits 1 and 0 not zero),
+* a write to an RO register,
+* a write that breaks a rule given with its register below (a TIC period or a ring size below its minimum, a slot command without exactly one bit set),
+* a slot access that the scheduler refuses.
+
+A refused write changes nothing.
+
+Timing of register accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Accesses are executed one at a time.
+An access is ready to execute on the cycle after its last channel handshake (for a write, the later of AW and W).
+Every register outside the slot windows answers in a fixed time:
+
+* A write executes in one cycle. The new value appears on the unit's configuration port, and BVALID is asserted, on the cycle after it executes. Pulses that a write produces (software TIC, ring restart, strobe error clear, slot flag clear) are asserted for one cycle on that same cycle.
+* A read samples the register on the cycle it executes. RVALID is asserted with the data on the next cycle.
+
+With no other access in the way, BVALID and RVALID are therefore first asserted two cycles after the last handshake.
+
+Slot window accesses
+~~~~~~~~~~~~~~~~~~~~
+
+Context word reads and writes and the slot commands (CTRL) are carried out by the scheduler, so their latency varies.
+When such an access executes, the register block raises a request to the scheduler on the next cycle and holds it until the scheduler accepts it.
+The scheduler answers later with a one-cycle response, which carries an error flag and, for a read, the data.
+
+For a write or a command, BVALID is first asserted on the cycle after the scheduler's response.
+For a read, RVALID is first asserted on the cycle after the response, with the response data.
+An error flag turns into SLVERR.
+
+The scheduler advances a slot's request number on the same clock edge on which it pulses the response of a commit.
+The cycle of BVALID therefore tells which per-round copy of the request numbers includes the commit (see the tracking path specification, section "Request numbers and the copy cycle").
+
+Slot STATUS and FLAGS are held in the register block's view of the scheduler's status and answer in fixed time like any other register.
+
+Ordering
+~~~~~~~~
+
+Requests that meet on one register or resource are resolved as follows.
+
+* Accesses are executed in the order in which they become ready. If a write and a read become ready on the same cycle, the write is executed first, so the read returns the value written.
+* A hardware event that sets a W1C bit in the cycle in which a write clears it wins: the bit stays set. This holds for IRQ_STATUS, STROBE_ERR and the slot FLAGS.
+* A write to a staging register does not touch any slot. A commit copies the staging registers as they are on the cycle the commit executes, and a later write to them does not change a commit already taken.
+* A clone and a shadow write into the same slot (later releases) may be executed in either order. The order is free.
+
+Byte strobes
+~~~~~~~~~~~~
+
+WSTRB is honoured per byte lane for RW registers and for slot context words: a lane with its strobe low keeps its old value.
+For W1C and WO registers a lane with its strobe low is taken as all zeros, so it clears nothing and commands nothing.
+The minimum checks of TIC_PERIOD and REC_SIZE apply to the value that results after the strobes are applied.
+
+Interrupts
+----------
+
+IRQ_STATUS holds one sticky bit per interrupt source.
+A source sets its bit with a one-cycle pulse, and software clears it by writing 1.
+The status bit is visible on the cycle after the pulse.
+The four interrupt lines are levels, each the OR of its status bits ANDed with IRQ_ENABLE, and each line is registered, so a line follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+IRQ_LINES reads the lines themselves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+     - Line
+   * - 0
+     - REC
+     - coalesced record interrupt of the record writer
+     - 0
+   * - 1
+     - TIC
+     - TIC closed (all latches collected)
+     - 1
+   * - 2
+     - EVENT
+     - event input tagged
+     - 1
+   * - 3
+     - SEARCH
+     - search done (never set in this release)
+     - 1
+   * - 4
+     - LATE
+     - shadow update dropped as late
+     - 2
+   * - 5
+     - SLOT_STOP
+     - a slot status record written (start missed, fault, resync lost, disabled)
+     - 2
+   * - 6
+     - LOCK
+     - lock lost (never set in this release)
+     - 2
+   * - 8
+     - STROBE
+     - rising edge of any antenna's strobe mismatch (STROBE_ERR)
+     - 3
+   * - 9
+     - OVERRUN
+     - ring overrun
+     - 3
+   * - 10
+     - CTX_ERROR
+     - context double-bit error
+     - 3
+   * - 11
+     - AXI_ERROR
+     - error response to the record writer
+     - 3
+   * - 12
+     - REC_DROP
+     - record dropped
+     - 3
+   * - 13
+     - TIC_SKIP
+     - TIC skipped
+     - 3
+   * - 14
+     - EVENT_MISS
+     - event missed
+     - 3
+
+Bits 7 and 15 to 31 are reserved.
+
+Register map
+------------
+
+The map is divided into regions.
+Regions marked as not built are documented so that software can be written against them, but every address in them answers SLVERR in this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Region
+     - Built
+   * - 0x0000
+     - global, interrupts, error counters
+     - yes
+   * - 0x0100
+     - digital front ends, 0x40 per antenna
+     - yes
+   * - 0x0200
+     - scheduler
+     - yes
+   * - 0x0240
+     - shadow staging
+     - yes
+   * - 0x0300
+     - timebase
+     - yes
+   * - 0x0400
+     - records
+     - yes
+   * - 0x0500
+     - clone
+     - no
+   * - 0x0600
+     - loop profiles, 0x40 per profile
+     - no
+   * - 0x0800
+     - bit synchronization
+     - no
+   * - 0x0900
+     - snapshot
+     - no
+   * - 0x0A00
+     - search and results
+     - no
+   * - 0x1000
+     - slot windows, 0x80 per slot
+     - yes
+
+Global
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 31:0
+     -
+     - 0x4C4D4B31
+     - block identifier
+   * - 0x0004
+     - VERSION
+     - RO
+     - 31:0
+     -
+     - 0x00010000
+     - major version in bits 31:16, minor in 15:0
+   * - 0x0008
+     - FE_CTRL
+     - RW
+     - 3:0
+     - ANT_ENABLE
+     - 0
+     - antenna enables, one bit per antenna
+   * -
+     -
+     -
+     - 5:4
+     - MASTER
+     - 0
+     - antenna whose valid strobe is the master strobe
+   * - 0x000C
+     - STATUS
+     - RO
+     - 0
+     - INIT_DONE
+     -
+     - context memory initialized
+   * -
+     -
+     -
+     - 1
+     - REC_STOPPED
+     -
+     - record writer stopped by an error response
+   * -
+     -
+     -
+     - 2
+     - REC_IDLE
+     -
+     - record writer has no burst outstanding
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 14:0
+     -
+     - 0
+     - sticky interrupt status, see Interrupts
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 14:0
+     -
+     - 0
+     - interrupt enables, same bits as IRQ_STATUS
+   * - 0x0018
+     - IRQ_LINES
+     - RO
+     - 3:0
+     - LINE
+     - 0
+     - level of each interrupt line
+   * - 0x0020
+     - STROBE_ERR
+     - W1C
+     - 3:0
+     - ANT
+     - 0
+     - sticky strobe mismatch per antenna
+   * - 0x0040
+     - CTX_CORRECTED
+     - RO
+     - 15:0
+     - VALUE
+     - 0
+     - single-bit context errors corrected
+   * - 0x0044
+     - CTX_UNCORRECTED
+     - RO
+     - 15:0
+     - VALUE
+     - 0
+     - double-bit context errors
+   * - 0x0048
+     - LATE_UPDATES
+     - RO
+     - 15:0
+     - VALUE
+     - 0
+     - shadow updates dropped as late
+   * - 0x004C
+     - RING_OVERRUNS
+     - RO
+     - 15:0
+     - VALUE
+     - 0
+     - ring overruns
+
+The strobe mismatch flags are kept sticky by the front ends.
+STROBE_ERR reads them directly, and a 1 written to bit a sends a one-cycle clear pulse to antenna a.
+A mismatch detected in the same cycle as the clear keeps the flag set.
+
+The four error counters are kept by the scheduler and saturate at 0xFFFF.
+The scheduler has no clear input, so the counters are cleared only by reset.
+Software takes differences between reads.
+
+Digital front ends
+~~~~~~~~~~~~~~~~~~
+
+Antenna a (0 to 3) has its registers at 0x0100 + 0x40a plus the offset below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x00
+     - DC_CTRL
+     - RW
+     - 3:0
+     - SHIFT
+     - 0
+     - DC removal filter shift, 0 turns DC removal off
+   * - 0x04
+     - GPS_FCW
+     - RW
+     - 31:0
+     -
+     - 0
+     - GPS mixer frequency word, cycles per input sample
+   * - 0x08
+     - GLO_FCW
+     - RW
+     - 31:0
+     -
+     - 0
+     - GLONASS mixer frequency word
+   * - 0x0C
+     - REQ_SHIFT
+     - RW
+     - 3:0
+     - GPS
+     - 0
+     - GPS requantizer right shift
+   * -
+     -
+     -
+     - 7:4
+     - GLO
+     - 0
+     - GLONASS requantizer right shift
+   * - 0x10
+     - AGC_CTRL
+     - RW
+     - 0
+     - MANUAL
+     - 1
+     - gain set by GAIN instead of the AGC
+   * -
+     -
+     -
+     - 13:8
+     - GAIN
+     - 32
+     - manual gain word
+   * -
+     -
+     -
+     - 19:16
+     - WINDOW
+     - 8
+     - histogram window of 2^(8 + WINDOW) master strobes
+   * - 0x14
+     - AGC_LIMITS
+     - RW
+     - 5:0
+     - MIN
+     - 0
+     - lowest gain word of the AGC
+   * -
+     -
+     -
+     - 13:8
+     - MAX
+     - 63
+     - highest gain word of the AGC
+   * - 0x18
+     - AGC_TARGET
+     - RW
+     - 17:0
+     - VALUE
+     - 0
+     - wanted count of the top bin over a window
+   * - 0x1C
+     - AGC_DEADBAND
+     - RW
+     - 17:0
+     - VALUE
+     - 0
+     - dead band around the target
+   * - 0x20 to 0x2C
+     - HIST0 to HIST3
+     - RO
+     - 17:0
+     - COUNT
+     -
+     - histogram bins of the last complete window
+   * - 0x30
+     - GAIN
+     - RO
+     - 5:0
+     - VALUE
+     -
+     - gain word in use
+
+Scheduler and staging
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0200
+     - GPS_BLOCK
+     - RO
+     - 15:0
+     - INDEX
+     -
+     - newest complete GPS block
+   * - 0x0204
+     - GLO_BLOCK
+     - RO
+     - 15:0
+     - INDEX
+     -
+     - newest complete GLONASS block
+   * - 0x0208
+     - SCRUB_CTRL
+     - RW
+     - 0
+     - ENABLE
+     - 1
+     - context scrubber on
+   * -
+     -
+     -
+     - 31:16
+     - INTERVAL
+     - 256
+     - cycles between scrub accesses
+   * - 0x0240
+     - RATE_CARR
+     - RW
+     - 31:0
+     -
+     - 0
+     - carrier rate, signed cycles per sample, 2^-32 units
+   * - 0x0244
+     - RATE_CODE
+     - RW
+     - 31:0
+     -
+     - 0
+     - code rate, chips per sample, 2^-32 units
+   * - 0x0248
+     - RATE_STEPS
+     - RW
+     - 15:0
+     - CARR
+     - 0
+     - signed carrier phase step, 2^-16 cycle units
+   * -
+     -
+     -
+     - 31:16
+     - CODE
+     - 0
+     - signed code phase step, 2^-15 chip units
+   * - 0x024C
+     - RATE_TARGET
+     - RW
+     - 31:0
+     -
+     - 0
+     - target epoch of the rate update
+   * - 0x0250
+     - MODE_FIELDS
+     - RW
+     - 2:0
+     - PROFILE
+     - 0
+     - loop profile
+   * -
+     -
+     -
+     - 3
+     - WIPE
+     - 0
+     - meander wipe
+   * -
+     -
+     -
+     - 8:4
+     - PARTIAL
+     - 0
+     - epoch of the partial, 0 for none
+   * -
+     -
+     -
+     - 11:9
+     - SPACING
+     - 0
+     - tap offset in eighths of a chip, 0 for one chip
+   * -
+     -
+     -
+     - 16:12
+     - INT_LEN
+     - 0
+     - integration length in epochs
+   * -
+     -
+     -
+     - 21:17
+     - MS_IN_BIT
+     - 0
+     - ms-in-bit loaded when ALIGN is set
+   * -
+     -
+     -
+     - 22
+     - ALIGN
+     - 0
+     - load MS_IN_BIT at the target epoch
+   * - 0x0254
+     - MODE_TARGET
+     - RW
+     - 31:0
+     -
+     - 0
+     - target epoch of the mode update
+
+There is one set of staging registers for all slots.
+Software fills them and then commits a channel of one slot through that slot's CTRL register.
+The commit sends the scheduler the shadow words below, and the scheduler writes them into the slot's RATE_A, RATE_B or MODE word before it advances the request number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shadow word
+     - High half
+     - Low half
+   * - RATE_A
+     - RATE_CODE
+     - RATE_CARR
+   * - RATE_B
+     - RATE_TARGET
+     - RATE_STEPS (code step in 31:16, carrier step in 15:0)
+   * - MODE
+     - MODE_TARGET
+     - MODE_FIELDS, with bits 31:23 zero
+
+Timebase
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0300
+     - SAMPLE_LO
+     - RO
+     - 31:0
+     -
+     -
+     - input sample counter, low half
+   * - 0x0304
+     - SAMPLE_HI
+     - RO
+     - 31:0
+     -
+     - 0
+     - high half captured by the last SAMPLE_LO read
+   * - 0x0308
+     - TIC_CTRL
+     - RW
+     - 0
+     - PERIODIC
+     - 0
+     - periodic TICs on
+   * -
+     - 
+     - WO
+     - 1
+     - REQUEST
+     -
+     - software TIC request
+   * - 0x030C
+     - TIC_PERIOD
+     - RW
+     - 31:0
+     -
+     - 40,000
+     - input samples between periodic TICs, bits 1:0 read 0
+   * - 0x0310
+     - TIC_FIRST_LO
+     - RW
+     - 31:0
+     -
+     - 0
+     - input sample of the first periodic TIC, bits 1:0 read 0
+   * - 0x0314
+     - TIC_FIRST_HI
+     - RW
+     - 31:0
+     -
+     - 0
+     - high half
+   * - 0x0318
+     - TIC_NUMBER
+     - RO
+     - 15:0
+     - VALUE
+     -
+     - number of the last TIC closed
+   * - 0x031C
+     - TIC_SKIPPED
+     - RO
+     - 15:0
+     - COUNT
+     -
+     - TICs skipped, saturating
+   * - 0x0320
+     - PPS_CTRL
+     - RW
+     - 0
+     - ENABLE
+     - 0
+     - PPS output on
+   * - 0x0324
+     - PPS_TIME_LO
+     - RW
+     - 31:0
+     -
+     - 0
+     - cycle time of the first PPS edge, low half
+   * - 0x0328
+     - PPS_TIME_HI
+     - RW
+     - 31:0
+     -
+     - 0
+     - high half
+   * - 0x032C
+     - PPS_WIDTH
+     - RW
+     - 31:0
+     -
+     - 8,000,000
+     - pulse width in cycles
+   * - 0x0330
+     - PPS_PERIOD_LO
+     - RW
+     - 31:0
+     -
+     - 80,000,000
+     - PPS period in cycle time units, low half
+   * - 0x0334
+     - PPS_PERIOD_HI
+     - RW
+     - 31:0
+     -
+     - 0
+     - high half
+   * - 0x0340
+     - EVENT_CTRL
+     - RW
+     - 1:0
+     - ENABLE
+     - 0
+     - event input enables
+   * -
+     -
+     -
+     - 5:4
+     - EDGE0
+     - 1
+     - edges tagged on event 0: 1 rising, 2 falling, 3 both
+   * -
+     -
+     -
+     - 7:6
+     - EDGE1
+     - 1
+     - edges tagged on event 1
+   * - 0x0344
+     - EVENT0_MISSED
+     - RO
+     - 15:0
+     - COUNT
+     -
+     - events missed on input 0, saturating
+   * - 0x0348
+     - EVENT1_MISSED
+     - RO
+     - 15:0
+     - COUNT
+     -
+     - events missed on input 1, saturating
+
+A TIC sample must be a multiple of 4, so bits 1:0 of TIC_PERIOD and TIC_FIRST_LO are not stored and read 0.
+A write that would leave TIC_PERIOD below 40,000 (1 ms of input samples) answers SLVERR.
+Reading SAMPLE_LO captures the upper half of the counter on the same cycle, so a read of SAMPLE_LO followed by SAMPLE_HI gives one consistent 64-bit value.
+
+Records
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0400
+     - REC_CTRL
+     - RW
+     - 0
+     - ENABLE
+     - 0
+     - record writer on
+   * -
+     -
+     - WO
+     - 1
+     - RESTART
+     -
+     - restart the ring after an error response
+   * - 0x0404
+     - REC_BASE
+     - RW
+     - 31:6
+     - ADDR
+     - 0
+     - ring base address, bits 5:0 read 0
+   * - 0x0408
+     - REC_SIZE
+     - RW
+     - 15:0
+     - VALUE
+     - 64
+     - records in the ring, at least 2
+   * - 0x040C
+     - REC_RD_INDEX
+     - RW
+     - 15:0
+     - VALUE
+     - 0
+     - software read index
+   * - 0x0410
+     - REC_WR_INDEX
+     - RO
+     - 15:0
+     - VALUE
+     -
+     - hardware write index
+   * - 0x0414
+     - REC_STATUS
+     - RO
+     - 0
+     - STOPPED
+     -
+     - writer stopped by an error response
+   * -
+     -
+     -
+     - 1
+     - IDLE
+     -
+     - no burst outstanding
+   * - 0x0418
+     - REC_COAL_COUNT
+     - RW
+     - 15:0
+     - VALUE
+     - 1
+     - records per record interrupt
+   * - 0x041C
+     - REC_COAL_TIMEOUT
+     - RW
+     - 31:0
+     -
+     - 0
+     - cycles from the oldest unreported record to the interrupt
+   * - 0x0420
+     - REC_NEXT_SEQ
+     - RO
+     - 31:0
+     -
+     -
+     - sequence number of the next record
+   * - 0x0440 + 4t
+     - REC_DROPS[t]
+     - RO
+     - 15:0
+     - VALUE
+     -
+     - records of type t (0 to 7) dropped, saturating
+
+A write that would leave REC_SIZE below 2 answers SLVERR.
+
+Slot windows
+~~~~~~~~~~~~
+
+Slot s (0 to 47) has its window at 0x1000 + 0x80s.
+Offsets 0x4C to 0x7C and addresses from 0x2800 up are not mapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Description
+   * - 0x00 + 8w
+     - context word w, low half
+     - RW or RO
+     - bits 31:0 of word w
+   * - 0x04 + 8w
+     - context word w, high half
+     - RW or RO
+     - bits 63:32 of word w
+   * - 0x40
+     - CTRL
+     - WO
+     - slot command
+   * - 0x44
+     - STATUS
+     - RO
+     - lifecycle state
+   * - 0x48
+     - FLAGS
+     - W1C
+     - sticky slot flags
+
+The context words are numbered 0 PARAM, 1 CARR, 2 RATES, 3 CODE, 4 CTRL, 5 RATE_A, 6 RATE_B and 7 MODE, and their fields are defined in the tracking path specification.
+Every word can be read at any time, and a read returns the word as it is in the context memory.
+Words 0 to 4 can be written while the slot is idle or faulted, and the scheduler refuses the write otherwise.
+Words 5 to 7 are written only by a commit, so a host write to them answers SLVERR without reaching the scheduler.
+Each half word is written on its own, so software writes both halves of a word before it arms the slot.
+
+The split fields of the PARAM and CTRL words are placed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Half word
+     - Bits
+     - Field
+   * - PARAM low
+     - 0
+     - band (0 GPS, 1 GLONASS)
+   * -
+     - 2:1
+     - antenna
+   * -
+     - 8:3
+     - prn
+   * -
+     - 12:9
+     - fdma, signed
+   * -
+     - 13
+     - rate_hw
+   * -
+     - 14
+     - mode_hw
+   * -
+     - 17:15
+     - profile
+   * -
+     - 31:18
+     - start_block bits 13:0
+   * - PARAM high
+     - 1:0
+     - start_block bits 15:14
+   * - CTRL low
+     - 2:0
+     - profile
+   * -
+     - 3
+     - wipe
+   * -
+     - 8:4
+     - partial
+   * -
+     - 11:9
+     - spacing
+   * -
+     - 16:12
+     - int_len
+   * -
+     - 17
+     - invalid
+   * -
+     - 18
+     - first
+   * -
+     - 19
+     - started
+   * -
+     - 20
+     - mode_applied
+   * -
+     - 21
+     - rate_applied
+   * -
+     - 22
+     - behind
+   * -
+     - 27:23
+     - part_cnt
+   * -
+     - 31:28
+     - dump_cnt bits 3:0
+   * - CTRL high
+     - 0
+     - dump_cnt bit 4
+   * -
+     - 5:1
+     - ms_in_bit
+   * -
+     - 15:6
+     - chip
+   * -
+     - 31:16
+     - next_block
+
+CARR, CODE, RATES and RATE_A hold the fraction or carrier rate in the low half and the cycles, epoch or code rate in the high half.
+RATE_B holds the carrier step in bits 15:0 and the code step in bits 31:16 of the low half and the target in the high half.
+MODE holds the MODE_FIELDS layout in the low half and the target in the high half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - CTRL
+     - 0
+     - ARM
+     - arm the slot with its context words
+   * -
+     - 1
+     - DISABLE
+     - return the slot to idle at its next load
+   * -
+     - 2
+     - COMMIT_RATE
+     - commit the rate staging registers
+   * -
+     - 3
+     - COMMIT_MODE
+     - commit the mode staging registers
+   * - STATUS
+     - 1:0
+     - STATE
+     - 0 idle, 1 armed, 2 running, 3 faulted
+   * -
+     - 5:2
+     - GENERATION
+     - incremented by every accepted arm
+   * -
+     - 6
+     - RATE_PENDING
+     - rate update committed and not yet applied or dropped
+   * -
+     - 7
+     - MODE_PENDING
+     - mode update committed and not yet applied or dropped
+   * - FLAGS
+     - 0
+     - START_MISSED
+     - start block passed before the slot started
+   * -
+     - 1
+     - RATE_LATE
+     - rate update dropped as late
+   * -
+     - 2
+     - MODE_LATE
+     - mode update dropped as late
+   * -
+     - 3
+     - REFUSED
+     - a commit was refused
+   * -
+     - 4
+     - FAULT
+     - double-bit context error
+   * -
+     - 5
+     - RESYNC_LOST
+     - slot faulted after too many missed blocks
+
+A CTRL write must have exactly one of bits 3:0 set and bits 31:4 clear, or it answers SLVERR without reaching the scheduler.
+The scheduler answers every command and refuses an arm or a commit under the rules of the tracking path specification (section "Slot lifecycle" and "Request numbers and the copy cycle").
+A refused command answers SLVERR.
+A disable is never refused.
+
+STATUS and FLAGS are read from the scheduler's status outputs.
+A 1 written to a FLAGS bit sends the scheduler a one-cycle clear for that slot and flag on the cycle that BVALID is first asserted.
+
+Regions not built in this release
+---------------------------------
+
+The registers below belong to units of later releases.
+Every address from 0x0500 to 0x0BFF answers SLVERR in this release, for reads and writes alike.
+
+Clone
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Description
+   * - 0x0500
+     - CLONE_SLOTS
+     - RW
+     - 5:0, 13:8, 17:16
+     - SOURCE, TARGET, ANTENNA
+     - source slot, target slot, target antenna
+   * - 0x0504
+     - CLONE_CODE_OFFSET
+     - RW
+     - 31:0
+     -
+     - signed code phase offset, 2^-16 chip units
+   * - 0x0508
+     - CLONE_CARR_OFFSET
+     - RW
+     - 31:0
+     -
+     - signed carrier phase offset, 2^-32 cycle units
+   * - 0x050C
+     - CLONE_FREQ_OFFSET
+     - RW
+     - 31:0
+     -
+     - signed carrier rate offset, 2^-32 cycle per sample units
+   * - 0x0510
+     - CLONE_MODE
+     - RW
+     - 4:0, 10:8
+     - INT_LEN, PROFILE
+     - initial integration length (reset 1) and loop profile of the target
+   * - 0x0514
+     - CLONE_CTRL
+     - WO
+     - 0
+     - START
+     - start the clone
+   * - 0x0518
+     - CLONE_STATUS
+     - RO
+     - 0, 1, 2, 3
+     - BUSY, DONE, ABORTED, REJECTED
+     - clone progress and outcome
+
+Loop profiles
+~~~~~~~~~~~~~
+
+Profile p (0 to 7) has its registers at 0x0600 + 0x40p plus the offset below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Description
+   * - 0x00
+     - LOOP_CTRL
+     - RW
+     - 1:0, 2, 3
+     - PLL_ORDER, AMBIGUITY, FLL
+     - PLL order (2 or 3), ambiguity count on, FLL assistance on
+   * - 0x04 to 0x0C
+     - LOOP_PLL_K1 to K3
+     - RW
+     - 31:0
+     -
+     - PLL filter coefficients
+   * - 0x10, 0x14
+     - LOOP_FLL_K1, K2
+     - RW
+     - 31:0
+     -
+     - FLL filter coefficients
+   * - 0x18
+     - LOOP_DLL_K1
+     - RW
+     - 31:0
+     -
+     - DLL filter coefficient
+   * - 0x1C
+     - LOOP_LOCK
+     - RW
+     - 15:0, 31:16
+     - THRESHOLD, LOSS_TIME
+     - lock detector threshold, time in ms before lock is declared lost
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Description
+   * - 0x0800
+     - BSYNC_CTRL
+     - RW
+     - 0, 12:8
+     - AUTO, INT_LEN
+     - automatic alignment on, tracking integration length (reset 20)
+   * - 0x0804
+     - BSYNC_GPS
+     - RW
+     - 15:0, 31:16
+     - THRESHOLD, MARGIN
+     - GPS bit-edge histogram threshold and lead over the next bin
+   * - 0x0808
+     - BSYNC_GLO
+     - RW
+     - 15:0, 31:16
+     - THRESHOLD, MARGIN
+     - GLONASS meander and bit-edge threshold and margin
+   * - 0x080C
+     - BSYNC_MARK
+     - RW
+     - 4:0
+     - ERRORS
+     - symbol errors allowed in a time mark
+
+Snapshot
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Description
+   * - 0x0900
+     - SNAP_CTRL
+     - WO
+     - 0
+     - START
+     - start a capture
+   * - 0x0904
+     - SNAP_SOURCE
+     - RW
+     - 1:0, 4, 11:8
+     - ANTENNA, BAND, FDMA
+     - antenna, band and signed GLONASS channel
+   * - 0x0908
+     - SNAP_LENGTH
+     - RW
+     - 16:0
+     - VALUE
+     - samples to capture, at most 65,536
+   * - 0x090C
+     - SNAP_RATE
+     - RW
+     - 0
+     - HALF
+     - 1.022 Msps instead of 2.046 Msps
+   * - 0x0910, 0x0914
+     - SNAP_START_LO, HI
+     - RO
+     - 31:0
+     -
+     - input sample of the first captured sample
+   * - 0x0918
+     - SNAP_PHASE
+     - RO
+     - 31:0
+     -
+     - resampler phase at the first captured sample
+   * - 0x091C
+     - SNAP_STATUS
+     - RO
+     - 0, 1, 2
+     - BUSY, DONE, REJECTED
+     - capture progress and outcome
+
+Search and results
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Description
+   * - 0x0A00
+     - ACQ_CTRL
+     - WO
+     - 0
+     - START
+     - start a search
+   * - 0x0A04
+     - ACQ_SIGNAL
+     - RW
+     - 5:0, 8
+     - PRN, BAND
+     - PRN and band searched
+   * - 0x0A08
+     - ACQ_LAGS
+     - RW
+     - 7:0, 23:16
+     - FIRST, COUNT
+     - first group of 128 lags and group count
+   * - 0x0A0C
+     - ACQ_BINS
+     - RW
+     - 15:0, 23:16
+     - FIRST, COUNT
+     - signed first Doppler bin and bin count
+   * - 0x0A10
+     - ACQ_BIN_SPACING
+     - RW
+     - 31:0
+     -
+     - bin spacing in carrier rate units
+   * - 0x0A14
+     - ACQ_INTEGRATION
+     - RW
+     - 3:0, 15:8
+     - COHERENT, NONCOHERENT
+     - coherent length (1 to 10 ms) and noncoherent count
+   * - 0x0A18
+     - ACQ_STATUS
+     - RO
+     - 0, 1, 2
+     - BUSY, DONE, REJECTED
+     - search progress and outcome
+   * - 0x0B00 + 0x10k
+     - ACQ_RESULT_POWER[k]
+     - RO
+     - 31:0
+     -
+     - power of the k-th strongest cell (k = 0 to 3)
+   * - 0x0B04 + 0x10k
+     - ACQ_RESULT_CELL[k]
+     - RO
+     - 15:0, 23:16
+     - LAG, BIN
+     - lag and bin of that cell
+   * - 0x0B40
+     - ACQ_NOISE_SUM
+     - RO
+     - 31:0
+     -
+     - noise floor sum
+   * - 0x0B44
+     - ACQ_NOISE_COUNT
+     - RO
+     - 31:0
+     -
+     - cells in the noise floor sum

@@ -1,0 +1,402 @@
+// Limerick-GNSS baseband top level.
+module lmk_top
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_rec_pkg::*;
+  import lmk_cfg_pkg::*;
+(
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+
+  // FRONT ENDS
+  input  logic [NUM_ANT-1:0]               fe_valid_i,
+  input  logic [NUM_ANT-1:0][FE_W-1:0]     fe_i_i,
+  input  logic [NUM_ANT-1:0][FE_W-1:0]     fe_q_i,
+  output logic [NUM_ANT-1:0][GAIN_W-1:0]   fe_gain_o,
+
+  // REGISTER SLAVE
+  input  logic                             s_axil_awvalid_i,
+  output logic                             s_axil_awready_o,
+  input  logic [15:0]                      s_axil_awaddr_i,
+  input  logic [2:0]                       s_axil_awprot_i,
+  input  logic                             s_axil_wvalid_i,
+  output logic                             s_axil_wready_o,
+  input  logic [31:0]                      s_axil_wdata_i,
+  input  logic [3:0]                       s_axil_wstrb_i,
+  output logic                             s_axil_bvalid_o,
+  input  logic                             s_axil_bready_i,
+  output logic [1:0]                       s_axil_bresp_o,
+  input  logic                             s_axil_arvalid_i,
+  output logic                             s_axil_arready_o,
+  input  logic [15:0]                      s_axil_araddr_i,
+  input  logic [2:0]                       s_axil_arprot_i,
+  output logic                             s_axil_rvalid_o,
+  input  logic                             s_axil_rready_i,
+  output logic [31:0]                      s_axil_rdata_o,
+  output logic [1:0]                       s_axil_rresp_o,
+
+  // RECORD MASTER
+  output logic                             m_axi_awvalid_o,
+  input  logic                             m_axi_awready_i,
+  output logic [3:0]                       m_axi_awid_o,
+  output logic [31:0]                      m_axi_awaddr_o,
+  output logic [7:0]                       m_axi_awlen_o,
+  output logic [2:0]                       m_axi_awsize_o,
+  output logic [1:0]                       m_axi_awburst_o,
+  output logic [3:0]                       m_axi_awcache_o,
+  output logic [2:0]                       m_axi_awprot_o,
+  output logic                             m_axi_wvalid_o,
+  input  logic                             m_axi_wready_i,
+  output logic [63:0]                      m_axi_wdata_o,
+  output logic [7:0]                       m_axi_wstrb_o,
+  output logic                             m_axi_wlast_o,
+  input  logic                             m_axi_bvalid_i,
+  output logic                             m_axi_bready_o,
+  input  logic [3:0]                       m_axi_bid_i,
+  input  logic [1:0]                       m_axi_bresp_i,
+
+  // INTERRUPTS AND TIME
+  output logic [NUM_IRQ-1:0]               irq_o,
+  output logic                             pps_o,
+  input  logic [NUM_EVENT-1:0]             event_i
+);
+
+  `include "lmk_assert.svh"
+
+  // RESET
+  logic rst_n;
+
+  lmk_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // CONFIGURATION AND STATUS
+  fe_cfg_t                       fe_cfg;
+  dfe_cfg_t      [NUM_ANT-1:0]   dfe_cfg;
+  dfe_status_t   [NUM_ANT-1:0]   dfe_status;
+  sched_cfg_t                    sched_cfg;
+  sched_status_t                 sched_status;
+  tbase_cfg_t                    tbase_cfg;
+  tbase_status_t                 tbase_status;
+  rec_cfg_t                      rec_cfg;
+  rec_status_t                   rec_status;
+  slot_req_t                     slot_req;
+  logic                          slot_req_ready;
+  slot_rsp_t                     slot_rsp;
+  slot_status_t  [NUM_SLOT-1:0]  slot_status;
+  slot_clear_t                   slot_clear;
+  logic                          init_done;
+
+  // SAMPLE PATH
+  logic                          master_strobe;
+  sched_time_t                   sched_time;
+  ring_bus_t     [NUM_RING-1:0]  ring_bus;
+  logic          [NUM_ANT-1:0]   gps_done;
+  logic          [NUM_ANT-1:0]   glo_done;
+  logic [NUM_ANT-1:0][BLOCK_W-1:0] gps_newest;
+  logic [NUM_ANT-1:0][BLOCK_W-1:0] glo_newest;
+
+  assign master_strobe = fe_valid_i[fe_cfg.master];
+
+  for (genvar a = 0; a < NUM_ANT; a++) begin : g_dfe
+    fe_sample_t sample;
+
+    assign sample.i = fe_i_i[a];
+    assign sample.q = fe_q_i[a];
+
+    lmk_dfe u_dfe (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .strobe_i            (master_strobe),
+      .valid_i             (fe_valid_i[a]),
+      .enable_i            (fe_cfg.ant_enable[a]),
+      .sample_i            (sample),
+      .cfg_i               (dfe_cfg[a]),
+      .strobe_error_clear_i(fe_cfg.strobe_error_clear[a]),
+      .status_o            (dfe_status[a]),
+      .gain_o              (fe_gain_o[a]),
+      .time_i              (sched_time),
+      .gps_bus_o           (ring_bus[2*a+BAND_GPS]),
+      .glo_bus_o           (ring_bus[2*a+BAND_GLO]),
+      .gps_done_o          (gps_done[a]),
+      .glo_done_o          (glo_done[a]),
+      .gps_newest_o        (gps_newest[a]),
+      .glo_newest_o        (glo_newest[a])
+    );
+  end
+
+  // SCHEDULER
+  ctx_load_t   [NUM_ENGINE-1:0] ctx_load;
+  ctx_store_t  [NUM_ENGINE-1:0] ctx_store;
+  logic                         overrun;
+  logic                         double_error;
+  logic                         late_update;
+  logic                         slot_stop;
+  logic        [NUM_SLOT-1:0]   slot_running;
+
+  lmk_sched u_sched (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .glo_done_i      (glo_done[0]),
+    .gps_newest_i    (gps_newest[0]),
+    .glo_newest_i    (glo_newest[0]),
+    .time_o          (sched_time),
+    .load_o          (ctx_load),
+    .store_i         (ctx_store),
+    .slot_req_i      (slot_req),
+    .slot_req_ready_o(slot_req_ready),
+    .slot_rsp_o      (slot_rsp),
+    .slot_status_o   (slot_status),
+    .slot_clear_i    (slot_clear),
+    .cfg_i           (sched_cfg),
+    .status_o        (sched_status),
+    .init_done_o     (init_done),
+    .overrun_o       (overrun),
+    .double_error_o  (double_error),
+    .late_o          (late_update),
+    .slot_stop_o     (slot_stop),
+    .slot_running_o  (slot_running)
+  );
+
+  // CODE GENERATOR
+  cgen_req_t [CGEN_REQ-1:0] cgen_req;
+  logic      [CGEN_REQ-1:0] cgen_gnt;
+  cgen_rsp_t [CGEN_REQ-1:0] cgen_rsp;
+
+  // The search array takes the last port once it is built.
+  assign cgen_req[CGEN_ACQ_PORT] = '0;
+
+  lmk_cgen u_cgen (
+    .clk_i (clk_i),
+    .rst_ni(rst_n),
+    .req_i (cgen_req),
+    .gnt_o (cgen_gnt),
+    .rsp_o (cgen_rsp)
+  );
+
+  // CORRELATOR ENGINES
+  logic [TIME_W-1:0]          sample_count;
+  tic_t                       tic;
+  dump_t  [NUM_ENGINE-1:0]    engine_dump;
+  logic   [NUM_ENGINE-1:0]    engine_dump_ready;
+  latch_t [NUM_ENGINE-1:0]    engine_latch;
+  logic   [NUM_ENGINE-1:0]    engine_latch_ready;
+
+  for (genvar e = 0; e < NUM_ENGINE; e++) begin : g_engine
+    lmk_corr #(
+      .ENGINE(e)
+    ) u_corr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .time_i        (sched_time),
+      .bus_i         (ring_bus),
+      .sample_count_i(sample_count),
+      .load_i        (ctx_load[e]),
+      .store_o       (ctx_store[e]),
+      .cgen_req_o    (cgen_req[e]),
+      .cgen_gnt_i    (cgen_gnt[e]),
+      .cgen_rsp_i    (cgen_rsp[e]),
+      .tic_i         (tic),
+      .dump_o        (engine_dump[e]),
+      .dump_ready_i  (engine_dump_ready[e]),
+      .latch_o       (engine_latch[e]),
+      .latch_ready_i (engine_latch_ready[e])
+    );
+  end
+
+  // DUMP AND LATCH BUSES
+  dump_t  dump_bus;
+  logic   dump_bus_ready;
+  latch_t latch_bus;
+  logic   latch_bus_ready;
+
+  lmk_dump_arb u_dump_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .dump_i      (engine_dump),
+    .dump_ready_o(engine_dump_ready),
+    .dump_o      (dump_bus),
+    .dump_ready_i(dump_bus_ready)
+  );
+
+  lmk_latch_arb u_latch_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .latch_i      (engine_latch),
+    .latch_ready_o(engine_latch_ready),
+    .latch_o      (latch_bus),
+    .latch_ready_i(latch_bus_ready)
+  );
+
+  // TIMEBASE
+  rec_t tbase_rec;
+  logic tbase_rec_valid;
+  logic tbase_rec_ready;
+  logic tic_closed;
+  logic tic_skipped;
+  logic event_tagged;
+  logic event_missed;
+
+  lmk_tbase u_tbase (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .strobe_i      (master_strobe),
+    .cfg_i         (tbase_cfg),
+    .status_o      (tbase_status),
+    .event_i       (event_i),
+    .pps_o         (pps_o),
+    .sample_count_o(sample_count),
+    .tic_o         (tic),
+    .latch_i       (latch_bus),
+    .latch_ready_o (latch_bus_ready),
+    .slot_running_i(slot_running),
+    .rec_o         (tbase_rec),
+    .rec_valid_o   (tbase_rec_valid),
+    .rec_ready_i   (tbase_rec_ready),
+    .tic_closed_o  (tic_closed),
+    .tic_skipped_o (tic_skipped),
+    .event_o       (event_tagged),
+    .event_missed_o(event_missed)
+  );
+
+  // STROBE ERROR EDGE
+  logic strobe_error_q;
+  logic strobe_error_any;
+  logic strobe_error_rise;
+
+  always_comb begin
+    strobe_error_any = 1'b0;
+    for (int a = 0; a < NUM_ANT; a++) begin
+      strobe_error_any = strobe_error_any | dfe_status[a].strobe_error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_error_q <= 1'b0;
+    end else begin
+      strobe_error_q <= strobe_error_any;
+    end
+  end
+
+  assign strobe_error_rise = strobe_error_any & ~strobe_error_q;
+
+  // RECORDS
+  logic [7:0] rec_error;
+  logic       rec_irq;
+  logic       axi_error;
+  logic       rec_drop;
+
+  always_comb begin
+    rec_error = '0;
+    rec_error[ERR_RING_OVERRUN - 1] = overrun;
+    rec_error[ERR_STROBE - 1] = strobe_error_rise;
+    rec_error[ERR_CTX_DOUBLE - 1] = double_error;
+    rec_error[ERR_TIC_SKIPPED - 1] = tic_skipped;
+    rec_error[ERR_EVENT_MISSED - 1] = event_missed;
+    rec_error[ERR_LATE_UPDATE - 1] = late_update;
+  end
+
+  lmk_rec u_rec (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .dump_i         (dump_bus),
+    .dump_ready_o   (dump_bus_ready),
+    .tbase_rec_i    (tbase_rec),
+    .tbase_valid_i  (tbase_rec_valid),
+    .tbase_ready_o  (tbase_rec_ready),
+    .error_i        (rec_error),
+    .cfg_i          (rec_cfg),
+    .status_o       (rec_status),
+    .m_axi_awvalid_o(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_awid_o   (m_axi_awid_o),
+    .m_axi_awaddr_o (m_axi_awaddr_o),
+    .m_axi_awlen_o  (m_axi_awlen_o),
+    .m_axi_awsize_o (m_axi_awsize_o),
+    .m_axi_awburst_o(m_axi_awburst_o),
+    .m_axi_awcache_o(m_axi_awcache_o),
+    .m_axi_awprot_o (m_axi_awprot_o),
+    .m_axi_wvalid_o (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wdata_o  (m_axi_wdata_o),
+    .m_axi_wstrb_o  (m_axi_wstrb_o),
+    .m_axi_wlast_o  (m_axi_wlast_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_o (m_axi_bready_o),
+    .m_axi_bid_i    (m_axi_bid_i),
+    .m_axi_bresp_i  (m_axi_bresp_i),
+    .rec_irq_o      (rec_irq),
+    .axi_error_o    (axi_error),
+    .drop_o         (rec_drop)
+  );
+
+  // REGISTERS AND INTERRUPTS
+  logic [14:0] irq_set;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[0] = rec_irq;
+    irq_set[1] = tic_closed;
+    irq_set[2] = event_tagged;
+    irq_set[4] = late_update;
+    irq_set[5] = slot_stop;
+    irq_set[9] = overrun;
+    irq_set[10] = double_error;
+    irq_set[11] = axi_error;
+    irq_set[12] = rec_drop;
+    irq_set[13] = tic_skipped;
+    irq_set[14] = event_missed;
+  end
+
+  lmk_csr u_csr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .s_axil_awvalid_i(s_axil_awvalid_i),
+    .s_axil_awready_o(s_axil_awready_o),
+    .s_axil_awaddr_i (s_axil_awaddr_i),
+    .s_axil_awprot_i (s_axil_awprot_i),
+    .s_axil_wvalid_i (s_axil_wvalid_i),
+    .s_axil_wready_o (s_axil_wready_o),
+    .s_axil_wdata_i  (s_axil_wdata_i),
+    .s_axil_wstrb_i  (s_axil_wstrb_i),
+    .s_axil_bvalid_o (s_axil_bvalid_o),
+    .s_axil_bready_i (s_axil_bready_i),
+    .s_axil_bresp_o  (s_axil_bresp_o),
+    .s_axil_arvalid_i(s_axil_arvalid_i),
+    .s_axil_arready_o(s_axil_arready_o),
+    .s_axil_araddr_i (s_axil_araddr_i),
+    .s_axil_arprot_i (s_axil_arprot_i),
+    .s_axil_rvalid_o (s_axil_rvalid_o),
+    .s_axil_rready_i (s_axil_rready_i),
+    .s_axil_rdata_o  (s_axil_rdata_o),
+    .s_axil_rresp_o  (s_axil_rresp_o),
+    .init_done_i     (init_done),
+    .fe_cfg_o        (fe_cfg),
+    .dfe_cfg_o       (dfe_cfg),
+    .dfe_status_i    (dfe_status),
+    .sched_cfg_o     (sched_cfg),
+    .sched_status_i  (sched_status),
+    .slot_req_o      (slot_req),
+    .slot_req_ready_i(slot_req_ready),
+    .slot_rsp_i      (slot_rsp),
+    .slot_status_i   (slot_status),
+    .slot_clear_o    (slot_clear),
+    .tbase_cfg_o     (tbase_cfg),
+    .tbase_status_i  (tbase_status),
+    .rec_cfg_o       (rec_cfg),
+    .rec_status_i    (rec_status),
+    .irq_set_i       (irq_set),
+    .irq_o           (irq_o)
+  );
+
+  // TOP-LEVEL CHECKS
+  `LMK_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
+  `LMK_ASSERT_KNOWN(pps_known_a, pps_o, clk_i, rst_n)
+  `LMK_ASSERT_KNOWN(awvalid_known_a, m_axi_awvalid_o, clk_i, rst_n)
+  `LMK_ASSERT_KNOWN(wvalid_known_a, m_axi_wvalid_o, clk_i, rst_n)
+  `LMK_ASSERT(no_record_write_before_init_a, !init_done |-> !m_axi_awvalid_o, clk_i, rst_n)
+
+endmodule

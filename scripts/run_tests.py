@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Build and run the test list, and print one line per test and a closing count."""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build", "test")
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-j", "2", "--x-assign", "unique", "--x-initial", "unique",
+]
+FAIL_PATTERNS = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|\bFATAL\b)", re.IGNORECASE)
+
+
+def read_list(path):
+    entries = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 2:
+                sys.exit(f"{path}:{number}: expected '<name> <seed> [timeout_s]'")
+            timeout = int(fields[2]) if len(fields) > 2 else 600
+            entries.append((fields[0], int(fields[1]), timeout))
+    return entries
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                if not line.strip() or line.startswith("#"):
+                    continue
+                name, _, reason = line.partition(":")
+                if not reason.strip():
+                    sys.exit(f"{path}:{number}: every known issue needs a reason")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def run(cmd, log, timeout, cwd=ROOT):
+    start = time.time()
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
+                                  shell=isinstance(cmd, str))
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nwall-clock time-out after {timeout} s\n")
+            code = -1
+    return code, time.time() - start
+
+
+def verilate(name, filelists, top, defines=(), coverage=False):
+    mdir = os.path.join(BUILD, name + ("_cov" if coverage else ""))
+    os.makedirs(mdir, exist_ok=True)
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "--Mdir", mdir, "-o", "sim"]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    for item in defines:
+        cmd.append("+define+" + item)
+    for flist in filelists:
+        cmd += ["-f", flist]
+    log = os.path.join(mdir, "build.log")
+    code, _ = run(cmd, log, 1800)
+    return code == 0, os.path.join(mdir, "sim"), log
+
+
+def check_log(log, name, need_line):
+    text = open(log, errors="replace").read()
+    if FAIL_PATTERNS.search(text):
+        return False
+    if need_line and f"TEST PASSED: {name}" not in text:
+        return False
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.txt"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
+    parser.add_argument("--only", help="run this test alone")
+    parser.add_argument("--sim-run", default="", help="simulator command line prefix")
+    parser.add_argument("--sim-random-start", default="", help="simulator options for a random start state")
+    parser.add_argument("--coverage", action="store_true")
+    args = parser.parse_args()
+
+    os.makedirs(BUILD, exist_ok=True)
+    entries = read_list(args.list)
+    known = read_known(args.known)
+    if args.only:
+        entries = [entry for entry in entries if entry[0] == args.only] or [(args.only, 1, 900)]
+
+    built = {}
+    results = []
+    for name, seed, timeout in entries:
+        log = os.path.join(BUILD, f"{name}.log")
+        ok = False
+        if name.startswith("unit_"):
+            unit = name[len("unit_"):]
+            key = "unit_" + unit
+            if key not in built:
+                built[key] = verilate(key, [os.path.join("dv", "unit", unit, unit + ".f")], "tb_" + unit,
+                                      coverage=args.coverage)
+            good, binary, blog = built[key]
+            if good:
+                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}"], log, timeout)
+                ok = code == 0 and check_log(log, name, False)
+            else:
+                log = blog
+        elif name.startswith(("sys_", "track_")):
+            if "top" not in built:
+                built["top"] = verilate("top", ["rtl/lmk_top.f", "dv/tb/lmk_tb.f"], "tb_top",
+                                        coverage=args.coverage)
+            good, binary, blog = built["top"]
+            if good:
+                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+TEST={name}"], log, timeout)
+                ok = code == 0 and check_log(log, name, True)
+            else:
+                log = blog
+        elif name.startswith("sim_"):
+            test = name[len("sim_"):]
+            if not args.sim_run:
+                ok = False
+                with open(log, "w") as out:
+                    out.write("no simulator command given\n")
+            else:
+                extra = args.sim_random_start.replace("SEED", str(seed)) if "random" in test else ""
+                cmd = (f"{args.sim_run} -f rtl/lmk_top.f -f dv/tb/lmk_tb.f --top tb_top --seed {seed} "
+                       f"{extra} +SEED={seed} +TEST={test}")
+                code, _ = run(cmd, log, timeout)
+                ok = code == 0 and check_log(log, test, True)
+        elif name.startswith("py_"):
+            script = {
+                "py_regs": "python3 dv/tests/regs/check_header.py",
+                "py_bounds": "python3 dv/py/fixed_point_bounds.py",
+                "py_codes": "bash dv/py/run_code_check.sh",
+            }.get(name)
+            if script is None:
+                with open(log, "w") as out:
+                    out.write(f"unknown test {name}\n")
+            else:
+                code, _ = run(script, log, timeout)
+                ok = code == 0
+        else:
+            with open(log, "w") as out:
+                out.write(f"unknown test kind {name}\n")
+        results.append((name, ok, log))
+        if ok:
+            status = "PASS"
+        elif name in known:
+            status = "KNOWN"
+        else:
+            status = "FAIL"
+        reason = f"  ({known[name]})" if status == "KNOWN" else ""
+        print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}", flush=True)
+
+    passed = sum(1 for _, ok, _ in results if ok)
+    known_failed = sum(1 for name, ok, _ in results if not ok and name in known)
+    failed = len(results) - passed - known_failed
+    if known_failed:
+        print(f"{known_failed} listed known issues failed as expected")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
