@@ -32,7 +32,7 @@ package lmk_cfg_pkg;
   typedef struct packed {
     logic [NUM_ANT-1:0]  ant_enable;
     logic [ANT_W-1:0]    master;
-    logic                strobe_error_clear;  // one-cycle pulse
+    logic [NUM_ANT-1:0]  strobe_error_clear;  // one-cycle pulses, one per antenna
   } fe_cfg_t;
 
   // SCHEDULER

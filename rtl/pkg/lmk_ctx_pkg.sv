@@ -125,6 +125,7 @@ package lmk_ctx_pkg;
     logic [SLOT_W-1:0]   slot;
     slot_state_e         state;
     logic                disable_req;  // stop at this block
+    logic                fault_report; // slot faulted since its last load, write one status record
     logic                rate_req;     // request numbers from the round's copy
     logic                mode_req;
     logic [GEN_W-1:0]    generation;

@@ -91,6 +91,7 @@ package lmk_pkg;
   } fe_sample_t;
 
   // RING BUS
+  // Ring r carries band r mod 2 of antenna r div 2.
   // One bus per ring. In cycles 0 to 31 of every phase it carries pair p = cycle of the block that
   // was newest at the round's start: sample 2p in lane 0 and 2p+1 in lane 1.
   typedef struct packed {
@@ -118,7 +119,7 @@ package lmk_pkg;
 
   typedef struct packed {
     logic                valid;
-    logic [CODE_WIN-1:0] chips;         // bit i is chip (chip + i) mod length, 1 = +1
+    logic [CODE_WIN-1:0] chips;         // bit i is the code bit of chip (chip + i) mod length
   } cgen_rsp_t;
 
   // ACCUMULATORS
