@@ -176,7 +176,7 @@ Replay
 ^^^^^^
 
 In the cycle in which time_i.round_start is set, each ring takes its newest complete block (and whether it has one) as the block of the round.
-In every cycle in which time_i.running is set and time_i.cycle is below 32, and the ring had a complete block at the round's start, the bus carries in that same cycle:
+In every cycle in which time_i.running or time_i.round_start is set and time_i.cycle is below 32, and the ring had a complete block at the round's start, the bus carries in that same cycle:
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,225 @@
+// Smoke testbench of the front end that logs inputs and outputs for the model in dfe_check.py.
+module tb;
+  import lmk_pkg::*;
+  import lmk_cfg_pkg::*;
+
+  localparam int unsigned CYCLES = 24000;
+  localparam int unsigned ERROR_CYCLE = 3001;
+  localparam int unsigned BURST_START = 8000;
+  localparam int unsigned BURST_END = 8200;
+
+  logic                      clk;
+  logic                      rst_n;
+  logic                      strobe;
+  logic                      valid;
+  logic                      enable;
+  fe_sample_t                sample;
+  dfe_cfg_t                  cfg;
+  logic                      error_clear;
+  dfe_status_t               status;
+  logic        [ GAIN_W-1:0] gain;
+  sched_time_t               time_now;
+  ring_bus_t                 gps_bus;
+  ring_bus_t                 glo_bus;
+  logic                      gps_done;
+  logic                      glo_done;
+  logic        [BLOCK_W-1:0] gps_newest;
+  logic        [BLOCK_W-1:0] glo_newest;
+
+  lmk_dfe dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .strobe_i            (strobe),
+      .valid_i             (valid),
+      .enable_i            (enable),
+      .sample_i            (sample),
+      .cfg_i               (cfg),
+      .strobe_error_clear_i(error_clear),
+      .status_o            (status),
+      .gain_o              (gain),
+      .time_i              (time_now),
+      .gps_bus_o           (gps_bus),
+      .glo_bus_o           (glo_bus),
+      .gps_done_o          (gps_done),
+      .glo_done_o          (glo_done),
+      .gps_newest_o        (gps_newest),
+      .glo_newest_o        (glo_newest)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int cycle;
+  int errors;
+  int offset_i;
+  int offset_q;
+  int spread;
+  bit manual_seen;
+  bit irregular;
+
+  function automatic logic signed [FE_W-1:0] draw(int offset);
+    int value;
+    value = offset;
+    for (int n = 0; n < spread; n++) begin
+      value += $signed($urandom_range(4)) - 2;
+    end
+    if (value > 7) value = 7;
+    if (value < -8) value = -8;
+    return FE_W'(value);
+  endfunction
+
+  function automatic void show_bus(string name, ring_bus_t bus);
+    iq_t lane0;
+    iq_t lane1;
+    lane0 = bus.sample[0];
+    lane1 = bus.sample[1];
+    $display("BUS %s %0d %0d %0d %0d %0d %0d %0d", name, cycle, bus.block, bus.pair, int'(lane0.i),
+             int'(lane0.q), int'(lane1.i), int'(lane1.q));
+  endfunction
+
+  // SCHEDULER STAND-IN
+  // Rounds start on the cycle after glo_done, or right after a running round if one is pending.
+  logic        pending;
+  logic        in_round;
+  int unsigned round_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending     <= 1'b0;
+      in_round    <= 1'b0;
+      round_cycle <= 0;
+      time_now    <= '0;
+    end else begin
+      automatic logic start;
+      automatic logic ends;
+      ends  = in_round && (round_cycle == ROUND_CYCLES - 1);
+      start = (glo_done || pending) && (!in_round || ends);
+      pending <= (glo_done || pending) && !start;
+      time_now.round_start <= start;
+      if (start) begin
+        in_round    <= 1'b1;
+        round_cycle <= 0;
+        time_now.running <= 1'b1;
+      end else begin
+        round_cycle <= (round_cycle + 1) % ROUND_CYCLES;
+        if (ends) begin
+          in_round <= 1'b0;
+        end
+      end
+      time_now.phase <= PHASE_W'((start ? 0 : (round_cycle + 1) % ROUND_CYCLES) / PHASE_CYCLES);
+      time_now.cycle <= CYCLE_W'((start ? 0 : (round_cycle + 1) % ROUND_CYCLES) % PHASE_CYCLES);
+    end
+  end
+
+  // STIMULUS AND LOG
+  // Irregular runs drop one strobe in eight and hold the strobe high for a burst.
+  always @(posedge clk) begin
+    automatic logic next_strobe;
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      next_strobe = (cycle % 2 == 1);
+      if (irregular) begin
+        if (cycle >= BURST_START && cycle < BURST_END) begin
+          next_strobe = 1'b1;
+        end else if ($urandom_range(7) == 0) begin
+          next_strobe = 1'b0;
+        end
+      end
+      strobe <= next_strobe;
+      sample.i <= draw(offset_i);
+      sample.q <= draw(offset_q);
+      valid <= next_strobe ^ (cycle + 1 == ERROR_CYCLE);
+      error_clear <= (cycle + 1 == ERROR_CYCLE + 5);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (strobe) $display("IN %0d %0d %0d", cycle, sample.i, sample.q);
+      if (gps_done) $display("DONE GPS %0d %0d", cycle, gps_newest);
+      if (glo_done) $display("DONE GLO %0d %0d", cycle, glo_newest);
+      if (gps_bus.valid) begin
+        show_bus("GPS", gps_bus);
+      end
+      if (glo_bus.valid) begin
+        show_bus("GLO", glo_bus);
+      end
+      if (time_now.round_start) $display("ROUND %0d", cycle);
+      if (cfg.agc_manual && !manual_seen) $display("MANUAL %0d", cycle);
+      manual_seen = cfg.agc_manual;
+      if (!gps_bus.valid && gps_bus != '0) begin
+        $error("GPS bus not zero while invalid");
+        errors++;
+      end
+      if (gain != status.gain) begin
+        $error("status gain differs from gain_o");
+        errors++;
+      end
+      if (cycle == 1 || status.gain != $past(
+              status.gain
+          ) || status.hist != $past(
+              status.hist
+          )) begin
+        $display("AGC %0d %0d %0d %0d %0d %0d", cycle, status.gain, status.hist[0], status.hist[1],
+                 status.hist[2], status.hist[3]);
+      end
+
+      // Strobe error: set the cycle after the mismatch, held, cleared after the clear cycle.
+      if (cycle == ERROR_CYCLE && status.strobe_error) begin
+        $error("strobe error set early");
+        errors++;
+      end
+      if (cycle > ERROR_CYCLE && cycle <= ERROR_CYCLE + 5 && !status.strobe_error) begin
+        $error("strobe error not set at cycle %0d", cycle);
+        errors++;
+      end
+      if (cycle > ERROR_CYCLE + 5 && status.strobe_error) begin
+        $error("strobe error not cleared at cycle %0d", cycle);
+        errors++;
+      end
+    end
+  end
+
+  // SEQUENCE
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    manual_seen = 1'b0;
+    strobe = 1'b0;
+    valid = 1'b0;
+    enable = 1'b1;
+    error_clear = 1'b0;
+    sample = '0;
+    offset_i = $signed($urandom_range(4)) - 2;
+    offset_q = $signed($urandom_range(4)) - 2;
+    spread = 1 + $urandom_range(3);
+    irregular = $urandom_range(1);
+    cfg = '0;
+    cfg.dc_shift = 4'($urandom_range(6));
+    cfg.gps_fcw = $urandom();
+    cfg.glo_fcw = $urandom();
+    cfg.gps_shift = 4'(5 + $urandom_range(4));
+    cfg.glo_shift = 4'(5 + $urandom_range(4));
+    cfg.agc_manual = 1'b0;
+    cfg.gain_manual = 6'($urandom_range(63));
+    cfg.gain_min = 6'($urandom_range(10));
+    cfg.gain_max = 6'(40 + $urandom_range(23));
+    cfg.agc_window = 4'($urandom_range(1));
+    cfg.agc_target = HIST_W'($urandom_range(200));
+    cfg.agc_deadband = HIST_W'($urandom_range(30));
+    $display("MODE %0d", irregular);
+    $display("CFG %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cfg.dc_shift, cfg.gps_fcw,
+             cfg.glo_fcw, cfg.gps_shift, cfg.glo_shift, cfg.gain_min, cfg.gain_max, cfg.agc_window,
+             cfg.agc_target, cfg.agc_deadband, cfg.gain_manual, CYCLES / 2);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (CYCLES / 2) @(posedge clk);
+    cfg.agc_manual = 1'b1;
+    repeat (CYCLES / 2) @(posedge clk);
+    $display("tb_dfe: %0d errors", errors);
+    if (errors != 0) $error("tb_dfe failed");
+    $finish;
+  end
+
+endmodule

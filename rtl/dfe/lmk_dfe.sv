@@ -1,0 +1,232 @@
+// Digital front end of one antenna: DC removal, AGC, two mixer and filter chains, two rings.
+module lmk_dfe
+  import lmk_pkg::*;
+  import lmk_cfg_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      strobe_i,
+    input  logic                      valid_i,
+    input  logic                      enable_i,
+    input  fe_sample_t                sample_i,
+    input  dfe_cfg_t                  cfg_i,
+    input  logic                      strobe_error_clear_i,
+    output dfe_status_t               status_o,
+    output logic        [ GAIN_W-1:0] gain_o,
+    input  sched_time_t               time_i,
+    output ring_bus_t                 gps_bus_o,
+    output ring_bus_t                 glo_bus_o,
+    output logic                      gps_done_o,
+    output logic                      glo_done_o,
+    output logic        [BLOCK_W-1:0] gps_newest_o,
+    output logic        [BLOCK_W-1:0] glo_newest_o
+);
+
+  `include "lmk_assert.svh"
+
+  localparam int unsigned DC_ACC_W = 22;
+  localparam int unsigned CLEAN_W = 6;  // DC-free sample, within [-16, 16]
+  localparam int unsigned MIX_W = 13;
+  localparam int unsigned SUM_W = 21;
+  localparam int unsigned GPS_HALF = 7;
+  localparam int unsigned GLO_HALF = 5;
+  localparam int unsigned GPS_DECIM = 4;
+  localparam int unsigned GLO_DECIM = 2;
+  localparam int GPS_COEF[GPS_HALF+1] = '{51, 46, 34, 19, 7, 0, -2, -1};
+  localparam int GLO_COEF[GLO_HALF+1] = '{128, 77, 0, -16, 0, 3};
+
+  // INPUT REGISTER
+  fe_sample_t sample_q;
+  logic       strobe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+      strobe_q <= 1'b0;
+    end else begin
+      strobe_q <= strobe_i;
+      if (strobe_i) begin
+        sample_q <= sample_i;
+      end
+    end
+  end
+
+  // STROBE CHECK
+  logic strobe_error_q;
+  logic strobe_mismatch;
+
+  assign strobe_mismatch = enable_i && (valid_i != strobe_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_error_q <= 1'b0;
+    end else if (strobe_mismatch) begin
+      strobe_error_q <= 1'b1;
+    end else if (strobe_error_clear_i) begin
+      strobe_error_q <= 1'b0;
+    end
+  end
+
+  // DC REMOVAL
+  logic signed [DC_ACC_W-1:0] dc_acc_q[2];
+  logic signed [DC_ACC_W-1:0] dc_acc_d[2];
+  logic signed [ CLEAN_W-1:0] clean   [2];
+  logic signed [    FE_W-1:0] raw     [2];
+
+  assign raw[0] = sample_q.i;
+  assign raw[1] = sample_q.q;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      if (cfg_i.dc_shift == '0) begin
+        clean[r]    = CLEAN_W'(raw[r]);
+        dc_acc_d[r] = '0;
+      end else begin
+        clean[r]    = CLEAN_W'(raw[r]) - CLEAN_W'(dc_acc_q[r] >>> cfg_i.dc_shift);
+        dc_acc_d[r] = dc_acc_q[r] + DC_ACC_W'(clean[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_acc_q[0] <= '0;
+      dc_acc_q[1] <= '0;
+    end else if (strobe_q) begin
+      dc_acc_q[0] <= dc_acc_d[0];
+      dc_acc_q[1] <= dc_acc_d[1];
+    end
+  end
+
+  // AGC
+  logic [HIST_BINS-1:0][HIST_W-1:0] hist;
+  logic [   GAIN_W-1:0]             gain;
+
+  lmk_dfe_agc u_agc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (strobe_q),
+      .sample_i(sample_q),
+      .cfg_i   (cfg_i),
+      .hist_o  (hist),
+      .gain_o  (gain)
+  );
+
+  assign gain_o                = gain;
+  assign status_o.hist         = hist;
+  assign status_o.gain         = gain;
+  assign status_o.strobe_error = strobe_error_q;
+
+  // GPS CHAIN
+  logic                    gps_mix_valid;
+  logic signed [MIX_W-1:0] gps_mix_i;
+  logic signed [MIX_W-1:0] gps_mix_q;
+  logic                    gps_valid;
+  iq_t                     gps_sample;
+
+  lmk_dfe_mixer #(
+      .IN_W (CLEAN_W),
+      .OUT_W(MIX_W)
+  ) u_gps_mixer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(strobe_q),
+      .i_i    (clean[0]),
+      .q_i    (clean[1]),
+      .fcw_i  (cfg_i.gps_fcw),
+      .valid_o(gps_mix_valid),
+      .i_o    (gps_mix_i),
+      .q_o    (gps_mix_q)
+  );
+
+  lmk_dfe_fir #(
+      .IN_W (MIX_W),
+      .SUM_W(SUM_W),
+      .HALF (GPS_HALF),
+      .DECIM(GPS_DECIM),
+      .COEF (GPS_COEF)
+  ) u_gps_fir (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (gps_mix_valid),
+      .i_i     (gps_mix_i),
+      .q_i     (gps_mix_q),
+      .shift_i (cfg_i.gps_shift),
+      .valid_o (gps_valid),
+      .sample_o(gps_sample)
+  );
+
+  lmk_dfe_ring u_gps_ring (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (gps_valid),
+      .sample_i(gps_sample),
+      .time_i  (time_i),
+      .bus_o   (gps_bus_o),
+      .done_o  (gps_done_o),
+      .newest_o(gps_newest_o)
+  );
+
+  // GLONASS CHAIN
+  logic                    glo_mix_valid;
+  logic signed [MIX_W-1:0] glo_mix_i;
+  logic signed [MIX_W-1:0] glo_mix_q;
+  logic                    glo_valid;
+  iq_t                     glo_sample;
+
+  lmk_dfe_mixer #(
+      .IN_W (CLEAN_W),
+      .OUT_W(MIX_W)
+  ) u_glo_mixer (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(strobe_q),
+      .i_i    (clean[0]),
+      .q_i    (clean[1]),
+      .fcw_i  (cfg_i.glo_fcw),
+      .valid_o(glo_mix_valid),
+      .i_o    (glo_mix_i),
+      .q_o    (glo_mix_q)
+  );
+
+  lmk_dfe_fir #(
+      .IN_W (MIX_W),
+      .SUM_W(SUM_W),
+      .HALF (GLO_HALF),
+      .DECIM(GLO_DECIM),
+      .COEF (GLO_COEF)
+  ) u_glo_fir (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (glo_mix_valid),
+      .i_i     (glo_mix_i),
+      .q_i     (glo_mix_q),
+      .shift_i (cfg_i.glo_shift),
+      .valid_o (glo_valid),
+      .sample_o(glo_sample)
+  );
+
+  lmk_dfe_ring u_glo_ring (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (glo_valid),
+      .sample_i(glo_sample),
+      .time_i  (time_i),
+      .bus_o   (glo_bus_o),
+      .done_o  (glo_done_o),
+      .newest_o(glo_newest_o)
+  );
+
+  // ASSERTIONS
+  // GPS block b and GLONASS block 2b + 1 complete on the same input sample.
+  `LMK_ASSERT(GpsWithOddGlo, gps_done_o |-> (glo_done_o && glo_newest_o[0]), clk_i, rst_ni)
+  `LMK_ASSERT(GpsNewestPaired, gps_done_o |-> (glo_newest_o == {gps_newest_o[BLOCK_W-2:0], 1'b1}),
+              clk_i, rst_ni)
+  `LMK_ASSERT(
+      DcBounded,
+      strobe_q |-> ((clean[0] >= -16) && (clean[0] <= 16) && (clean[1] >= -16) && (clean[1] <= 16)),
+      clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(StatusKnown, status_o, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(DoneKnown, {gps_done_o, glo_done_o}, clk_i, rst_ni)
+
+endmodule
