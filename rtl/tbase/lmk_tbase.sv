@@ -1,0 +1,420 @@
+// Sample counter, cycle time, TICs and latch collection, PPS and event tags.
+module lmk_tbase
+  import lmk_pkg::*;
+  import lmk_rec_pkg::*;
+  import lmk_cfg_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          strobe_i,
+    input  tbase_cfg_t                    cfg_i,
+    output tbase_status_t                 status_o,
+    input  logic          [NUM_EVENT-1:0] event_i,
+    output logic                          pps_o,
+    output logic          [   TIME_W-1:0] sample_count_o,
+    output tic_t                          tic_o,
+    input  latch_t                        latch_i,
+    output logic                          latch_ready_o,
+    input  logic          [ NUM_SLOT-1:0] slot_running_i,
+    output rec_t                          rec_o,
+    output logic                          rec_valid_o,
+    input  logic                          rec_ready_i,
+    output logic                          tic_closed_o,
+    output logic                          tic_skipped_o,
+    output logic                          event_o,
+    output logic                          event_missed_o
+);
+
+  `include "lmk_assert.svh"
+
+  // Cycles from the due strobe to the close of a TIC. Covers a T on the first sample of a GPS
+  // block: 504 cycles to the block's last strobe, 384 for the GPS chain, 512 of schedule wait
+  // and 136 for processing and the latch path.
+  localparam int unsigned TIC_WINDOW = 1536;
+  localparam int unsigned WINDOW_W = $clog2(TIC_WINDOW + 1);
+  localparam logic [TIME_W-1:0] TIC_LEAD_ROUND = TIME_W'(8 + 3);
+  localparam int unsigned WORDS = REC_PAYLOAD_W / 32;
+  localparam int unsigned EVENT_W = (NUM_EVENT > 1) ? $clog2(NUM_EVENT) : 1;
+
+  typedef logic [WORDS-1:0][31:0] words_t;
+
+  // SAMPLE COUNTER AND CYCLE TIME
+  logic [TIME_W-1:0] count_q;
+  logic [TIME_W-1:0] odd_time_q;
+  logic [TIME_W-1:0] cycle_time;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      odd_time_q <= '1;
+    end else if (strobe_i) begin
+      count_q <= count_q + 1'b1;
+      odd_time_q <= {count_q[TIME_W-2:0], 1'b1};
+    end
+  end
+
+  assign cycle_time = strobe_i ? {count_q[TIME_W-2:0], 1'b0} : odd_time_q;
+
+  // Ready for sources one cycle after reset ends
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // TIC SOURCES
+  logic              periodic_on_q;
+  logic [TIME_W-1:0] periodic_next_q;
+  logic              periodic_due;
+  logic              request_pending_q;
+  logic [TIME_W-1:0] request_sample_q;
+  logic              request_due;
+  logic              due;
+
+  assign periodic_due = periodic_on_q && cfg_i.tic_periodic && strobe_i
+                     && (count_q == periodic_next_q);
+  assign request_due = request_pending_q && strobe_i && (count_q == request_sample_q);
+  assign due = periodic_due || request_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      periodic_on_q <= 1'b0;
+      periodic_next_q <= '0;
+      request_pending_q <= 1'b0;
+      request_sample_q <= '0;
+    end else begin
+      periodic_on_q <= cfg_i.tic_periodic;
+      if (cfg_i.tic_periodic && !periodic_on_q) begin
+        periodic_next_q <= {cfg_i.tic_first[TIME_W-1:2], 2'b00};
+      end else if (periodic_due) begin
+        periodic_next_q <= periodic_next_q + TIME_W'({cfg_i.tic_period[31:2], 2'b00});
+      end
+
+      if (request_due) begin
+        request_pending_q <= 1'b0;
+      end else if (cfg_i.tic_request && !request_pending_q) begin
+        request_pending_q <= 1'b1;
+        request_sample_q  <= (count_q + TIC_LEAD_ROUND) & ~TIME_W'(3);
+      end
+    end
+  end
+
+  // TIC STATE
+  logic                active_q;
+  logic [WINDOW_W-1:0] window_q;
+  logic [  TIME_W-1:0] tic_sample_q;
+  logic [        15:0] tic_number_q;
+  logic [        15:0] closed_number_q;
+  logic [         1:0] tic_source_q;  // bit 0 periodic, bit 1 requested
+  logic [NUM_SLOT-1:0] expected_q;
+  logic [NUM_SLOT-1:0] latched_q;
+  logic                tic_record_q;  // TIC record waiting for the output
+  logic [        15:0] skipped_q;
+  logic [        15:0] late_q;
+  logic                tic_open;
+  logic                tic_start;
+  logic                tic_skip;
+  logic                tic_close;
+  logic                closed_pulse_q;
+  logic                skipped_pulse_q;
+
+  assign tic_open  = active_q || tic_record_q;
+  assign tic_start = due && !tic_open;
+  assign tic_skip  = due && tic_open;
+  assign tic_close = active_q && (window_q == WINDOW_W'(TIC_WINDOW));
+
+  // LATCH INTAKE AND OUTPUT SELECTION
+  logic                             out_free;
+  logic                             latch_take;
+  logic                             latch_match;
+  logic                             take_meas;
+  logic                             take_tic;
+  logic                             take_event;
+
+  logic [NUM_EVENT-1:0]             tag_valid;
+  logic [NUM_EVENT-1:0][TIME_W-1:0] tag;
+  logic [NUM_EVENT-1:0]             tag_rising;
+  logic [NUM_EVENT-1:0]             tag_ready;
+  logic [NUM_EVENT-1:0][      15:0] missed_count;
+  logic [NUM_EVENT-1:0]             detect;
+  logic [NUM_EVENT-1:0]             missed;
+  logic [  EVENT_W-1:0]             turn_q;
+  logic [  EVENT_W-1:0]             event_pick;
+  logic                             event_any;
+
+  rec_t                             rec_q;
+  logic                             rec_valid_q;
+  rec_t                             meas_record;
+  rec_t                             tic_record;
+  rec_t                             event_record;
+
+  assign out_free = !rec_valid_q || rec_ready_i;
+  assign latch_ready_o = ready_q && out_free;
+  assign latch_take = latch_i.valid && latch_ready_o;
+  assign latch_match = active_q && (latch_i.tic_number == tic_number_q);
+
+  // Round-robin pick among the event queues
+  always_comb begin
+    event_any  = 1'b0;
+    event_pick = turn_q;
+    for (int unsigned offset = 0; offset < NUM_EVENT; offset++) begin
+      int unsigned index;
+      index = int'(turn_q) + offset;
+      if (index >= NUM_EVENT) begin
+        index = index - NUM_EVENT;
+      end
+      if (!event_any && tag_valid[index]) begin
+        event_any  = 1'b1;
+        event_pick = EVENT_W'(index);
+      end
+    end
+  end
+
+  assign take_meas  = latch_take && latch_match;
+  assign take_tic   = ready_q && out_free && !take_meas && tic_record_q;
+  assign take_event = ready_q && out_free && !take_meas && !take_tic && event_any;
+
+  always_comb begin
+    tag_ready = '0;
+    if (take_event) begin
+      tag_ready[event_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      window_q <= '0;
+      tic_sample_q <= '0;
+      tic_number_q <= '0;
+      closed_number_q <= '0;
+      tic_source_q <= '0;
+      expected_q <= '0;
+      latched_q <= '0;
+      tic_record_q <= 1'b0;
+      skipped_q <= '0;
+      late_q <= '0;
+      closed_pulse_q <= 1'b0;
+      skipped_pulse_q <= 1'b0;
+      turn_q <= '0;
+    end else begin
+      closed_pulse_q  <= tic_close;
+      skipped_pulse_q <= tic_skip;
+
+      if (tic_start) begin
+        active_q <= 1'b1;
+        window_q <= WINDOW_W'(1);
+        tic_sample_q <= count_q;
+        tic_number_q <= tic_number_q + 1'b1;
+        tic_source_q <= {request_due, periodic_due};
+        expected_q <= slot_running_i;
+        latched_q <= '0;
+      end else if (tic_close) begin
+        active_q <= 1'b0;
+        tic_record_q <= 1'b1;
+        closed_number_q <= tic_number_q;
+      end else if (active_q) begin
+        window_q <= window_q + 1'b1;
+      end
+
+      if (take_meas) begin
+        latched_q[latch_i.slot] <= 1'b1;
+      end
+
+      if (take_tic) begin
+        tic_record_q <= 1'b0;
+      end
+
+      if (tic_skip && (skipped_q != 16'hFFFF)) begin
+        skipped_q <= skipped_q + 1'b1;
+      end
+
+      if (latch_take && !latch_match && (late_q != 16'hFFFF)) begin
+        late_q <= late_q + 1'b1;
+      end
+
+      if (take_event) begin
+        turn_q <= (int'(event_pick) == NUM_EVENT - 1) ? '0 : event_pick + 1'b1;
+      end
+    end
+  end
+
+  // RECORD FORMATS
+  always_comb begin
+    words_t words;
+    words = '0;
+    words[0] = latch_i.epoch;
+    words[1] = 32'(latch_i.chip) | (32'(latch_i.ms_in_bit) << 16);
+    words[2] = latch_i.code_frac;
+    words[3] = latch_i.carr_cycles;
+    words[4] = latch_i.carr_frac;
+    words[5] = latch_i.carr_rate;
+    words[6] = latch_i.code_rate;
+    meas_record = '0;
+    meas_record.kind = REC_MEAS;
+    meas_record.slot = 8'(latch_i.slot);
+    meas_record.flags[DUMP_F_GEN_LO+:GEN_W] = latch_i.generation;
+    meas_record.flags[DUMP_F_BAND] = latch_i.band;
+    meas_record.sample_time = tic_sample_q[REC_TIME_W-1:0];
+    meas_record.aux = latch_i.tic_number;
+    meas_record.payload = words;
+  end
+
+  always_comb begin
+    words_t words;
+    logic [63:0] latched_wide;
+    logic [63:0] expected_wide;
+    latched_wide = 64'(latched_q);
+    expected_wide = 64'(expected_q);
+    words = '0;
+    words[0] = tic_sample_q[31:0];
+    words[1] = tic_sample_q[63:32];
+    words[2] = latched_wide[31:0];
+    words[3] = latched_wide[63:32];
+    words[4] = expected_wide[31:0];
+    words[5] = expected_wide[63:32];
+    words[6] = {late_q, skipped_q};
+    tic_record = '0;
+    tic_record.kind = REC_TIC;
+    tic_record.slot = REC_NO_SLOT;
+    tic_record.flags[1:0] = tic_source_q;
+    tic_record.sample_time = tic_sample_q[REC_TIME_W-1:0];
+    tic_record.aux = closed_number_q;
+    tic_record.payload = words;
+  end
+
+  always_comb begin
+    words_t words;
+    words = '0;
+    words[0] = tag[event_pick][31:0];
+    words[1] = tag[event_pick][63:32];
+    words[2] = 32'(missed_count[event_pick]);
+    event_record = '0;
+    event_record.kind = REC_EVENT;
+    event_record.slot = REC_NO_SLOT;
+    event_record.flags[0] = tag_rising[event_pick];
+    event_record.sample_time = tag[event_pick][REC_TIME_W:1];
+    event_record.aux = 16'(event_pick);
+    event_record.payload = words;
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else if (out_free) begin
+      rec_valid_q <= take_meas || take_tic || take_event;
+    end
+  end
+
+  // Record contents need no reset, as they are qualified by rec_valid_q.
+  always_ff @(posedge clk_i) begin
+    if (take_meas) begin
+      rec_q <= meas_record;
+    end else if (take_tic) begin
+      rec_q <= tic_record;
+    end else if (take_event) begin
+      rec_q <= event_record;
+    end
+  end
+
+  assign rec_o = rec_q;
+  assign rec_valid_o = rec_valid_q;
+
+  // EVENT INPUTS
+  for (genvar e = 0; e < NUM_EVENT; e++) begin : g_event
+    lmk_tbase_event u_event (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .event_i(event_i[e]),
+        .enable_i(cfg_i.event_enable[e]),
+        .edge_i(cfg_i.event_edge[e]),
+        .time_i(cycle_time),
+        .detect_o(detect[e]),
+        .missed_o(missed[e]),
+        .missed_count_o(missed_count[e]),
+        .tag_valid_o(tag_valid[e]),
+        .tag_o(tag[e]),
+        .tag_rising_o(tag_rising[e]),
+        .tag_ready_i(tag_ready[e])
+    );
+  end
+
+  // PPS
+  logic              pps_on_q;
+  logic [TIME_W-1:0] pps_next_q;
+  logic              pps_q;
+  logic [      31:0] pps_left_q;
+  logic              pps_hit;
+
+  assign pps_hit = pps_on_q && cfg_i.pps_enable && (cycle_time == pps_next_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pps_on_q <= 1'b0;
+      pps_next_q <= '0;
+      pps_q <= 1'b0;
+      pps_left_q <= '0;
+    end else begin
+      pps_on_q <= cfg_i.pps_enable;
+      if (!cfg_i.pps_enable) begin
+        pps_q <= 1'b0;
+        pps_left_q <= '0;
+      end else if (!pps_on_q) begin
+        pps_next_q <= cfg_i.pps_time;
+      end else if (pps_hit) begin
+        pps_next_q <= pps_next_q + cfg_i.pps_period;
+        pps_q <= cfg_i.pps_width != '0;
+        pps_left_q <= cfg_i.pps_width;
+      end else if (pps_q) begin
+        pps_q <= pps_left_q > 32'd1;
+        pps_left_q <= pps_left_q - 1'b1;
+      end
+    end
+  end
+
+  assign pps_o = pps_q;
+
+  // OUTPUTS
+  assign sample_count_o = count_q;
+  assign tic_o = '{active: active_q, sample : tic_sample_q, number: tic_number_q};
+  assign tic_closed_o = closed_pulse_q;
+  assign tic_skipped_o = skipped_pulse_q;
+  assign event_o = |detect;
+  assign event_missed_o = |missed;
+
+  always_comb begin
+    status_o = '0;
+    status_o.sample = count_q;
+    status_o.tic_number = closed_number_q;
+    status_o.tic_skipped = skipped_q;
+    for (int unsigned e = 0; e < NUM_EVENT; e++) begin
+      status_o.event_missed[e] = missed_count[e];
+    end
+  end
+
+  // Bits of the configuration and latch that the timebase does not use
+  logic unused_bits;
+  assign unused_bits = ^{cfg_i.tic_first[1:0], cfg_i.tic_period[1:0]};
+
+  // ASSERTIONS
+  `LMK_ASSERT_HANDSHAKE(a_rec_handshake, rec_valid_o, rec_ready_i, rec_o, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(a_tic_known, tic_o, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(a_pps_known, pps_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_tic_aligned, !active_q || (tic_sample_q[1:0] == 2'b00), clk_i, rst_ni)
+  `LMK_ASSERT(a_one_take, $onehot0({take_meas, take_tic, take_event}), clk_i, rst_ni)
+  `LMK_ASSERT(a_window_bound, window_q <= WINDOW_W'(TIC_WINDOW), clk_i, rst_ni)
+  `LMK_ASSERT(a_latch_once, !(take_meas && latched_q[latch_i.slot]), clk_i, rst_ni)
+  `LMK_ASSERT(a_latch_slot, !latch_i.valid || (int'(latch_i.slot) < NUM_SLOT), clk_i, rst_ni)
+  `LMK_COVER(c_tic_skip, tic_skip, clk_i, rst_ni)
+  `LMK_COVER(c_tic_missing, tic_close && (latched_q != expected_q), clk_i, rst_ni)
+  `LMK_COVER(c_latch_late, latch_take && !latch_match, clk_i, rst_ni)
+  `LMK_COVER(c_both_sources, periodic_due && request_due, clk_i, rst_ni)
+  `LMK_COVER(c_pps, pps_hit, clk_i, rst_ni)
+
+endmodule
