@@ -80,7 +80,7 @@ All arithmetic is two's complement and every width below is large enough that no
 The path is the same for the I and Q rails except where the mixer combines them.
 
 DC removal
-^^^^^^^^^^
+~~~~~~~~~~
 
 Each rail has a 22-bit signed accumulator ``acc``, reset to 0.
 With the input x (4 bits) and s = cfg_i.dc_shift, on each strobe:
@@ -92,7 +92,7 @@ The output y is 6 bits signed and lies in [-16, 16].
 dc_shift, like the frequency words below, is read in the cycle after the strobe, and a change takes effect with the accumulator as it stands.
 
 Mixers
-^^^^^^
+~~~~~~
 
 Two 32-bit phase accumulators (GPS and GLONASS) are reset to 0.
 Input sample m uses the phase ``ph(m)``, the sum modulo 2^32 of the frequency words (cfg_i.gps_fcw, cfg_i.glo_fcw) read for samples 0 to m-1, so ``ph(0) = 0``.
@@ -108,10 +108,10 @@ The DC-removed sample (yi, yq) is rotated by exp(-j 2 pi ph / 2^32) without roun
 
    vi = yi cos_t(k) + yq sin_t(k), vq = yq cos_t(k) - yi sin_t(k)
 
-vi and vq are 13 bits signed (|v| is at most 16 x 180 = 2,880).
+vi and vq are 13 bits signed (abs(v) is at most 16 x 180 = 2,880).
 
 Decimating filters
-^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~
 
 Both filters are odd-length, symmetric and centered, so band sample n is the filter output whose center tap is input sample Dn, with D = 4 for GPS and 2 for GLONASS.
 With half length H and taps h[0..2H]:
@@ -131,12 +131,12 @@ The GPS filter has H_GPS = 7:
 
 It droops by 0.36 dB at 1.1 MHz and is at least 45 dB down from 8.9 MHz to 20 MHz.
 
-The sums are exact in 21 bits signed (|w| is below 2,880 x 320).
+The sums are exact in 21 bits signed (abs(w) is below 2,880 x 320).
 Band sample n can be formed only once input sample Dn + H has arrived, so GLONASS block b is completed by input sample 128b + 126 + H_GLO = 128b + 131, and GPS block b by input sample 256b + 252 + H_GPS = 256b + 259.
 We chose H_GPS = H_GLO + 2 so that GPS block b and GLONASS block 2b + 1 are completed by the same input sample.
 
 Requantizer
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 With the shift r (cfg_i.gps_shift or cfg_i.glo_shift, 0 to 15):
 
@@ -154,7 +154,7 @@ Band sample n is written to slot (n div 64) mod 4 at position n mod 64, so block
 Writing position 63 completes the block.
 
 Done timing
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 Let t be the cycle in which strobe_i is set for the input sample that completes a block (128b + 131 for GLONASS block b, 256b + 259 for GPS block b).
 In cycle t + 9:
@@ -173,7 +173,7 @@ Every second round therefore starts with a new GPS block, and the GPS pulse neve
 The first round starts after GLONASS block 0 and finds no complete GPS block, so the GPS buses stay invalid for that round.
 
 Replay
-^^^^^^
+~~~~~~
 
 In the cycle in which time_i.round_start is set, each ring takes its newest complete block (and whether it has one) as the block of the round.
 In every cycle in which time_i.running or time_i.round_start is set and time_i.cycle is below 32, and the ring had a complete block at the round's start, the bus carries in that same cycle:

@@ -63,7 +63,7 @@ An error flag turns into SLVERR.
 The scheduler advances a slot's request number on the same clock edge on which it pulses the response of a commit.
 The cycle of BVALID therefore tells which per-round copy of the request numbers includes the commit (see the tracking path specification, section "Request numbers and the copy cycle").
 
-Slot STATUS and FLAGS are held in the register block's view of the scheduler's status and answer in fixed time like any other register.
+Slot STATUS and FLAGS are read from the scheduler's status outputs, so they answer in fixed time like any other register.
 
 Ordering
 ~~~~~~~~
@@ -90,6 +90,9 @@ A source sets its bit with a one-cycle pulse, and software clears it by writing 
 The status bit is visible on the cycle after the pulse.
 The four interrupt lines are levels, each the OR of its status bits ANDed with IRQ_ENABLE, and each line is registered, so a line follows IRQ_STATUS and IRQ_ENABLE one cycle later.
 IRQ_LINES reads the lines themselves.
+
+The STROBE bit is set by the register block itself when the strobe mismatch flag of any antenna rises.
+A mismatch that persists after STROBE_ERR is cleared keeps the flag set, so it raises no new interrupt.
 
 .. list-table::
    :header-rows: 1
@@ -635,7 +638,7 @@ Timebase
      - 0
      - periodic TICs on
    * -
-     - 
+     -
      - WO
      - 1
      - REQUEST
@@ -1058,7 +1061,6 @@ The scheduler answers every command and refuses an arm or a commit under the rul
 A refused command answers SLVERR.
 A disable is never refused.
 
-STATUS and FLAGS are read from the scheduler's status outputs.
 A 1 written to a FLAGS bit sends the scheduler a one-cycle clear for that slot and flag on the cycle that BVALID is first asserted.
 
 Regions not built in this release

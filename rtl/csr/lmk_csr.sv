@@ -1,0 +1,497 @@
+// AXI4-Lite register slave with the slot windows, staging and interrupts.
+module lmk_csr
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+  import lmk_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Lite slave
+    input  logic                  s_axil_awvalid_i,
+    output logic                  s_axil_awready_o,
+    input  logic [REG_ADDR_W-1:0] s_axil_awaddr_i,
+    input  logic [           2:0] s_axil_awprot_i,
+    input  logic                  s_axil_wvalid_i,
+    output logic                  s_axil_wready_o,
+    input  logic [REG_DATA_W-1:0] s_axil_wdata_i,
+    input  logic [           3:0] s_axil_wstrb_i,
+    output logic                  s_axil_bvalid_o,
+    input  logic                  s_axil_bready_i,
+    output logic [           1:0] s_axil_bresp_o,
+    input  logic                  s_axil_arvalid_i,
+    output logic                  s_axil_arready_o,
+    input  logic [REG_ADDR_W-1:0] s_axil_araddr_i,
+    input  logic [           2:0] s_axil_arprot_i,
+    output logic                  s_axil_rvalid_o,
+    input  logic                  s_axil_rready_i,
+    output logic [REG_DATA_W-1:0] s_axil_rdata_o,
+    output logic [           1:0] s_axil_rresp_o,
+
+    input logic init_done_i,
+
+    // Front ends
+    output fe_cfg_t                   fe_cfg_o,
+    output dfe_cfg_t    [NUM_ANT-1:0] dfe_cfg_o,
+    input  dfe_status_t [NUM_ANT-1:0] dfe_status_i,
+
+    // Scheduler
+    output sched_cfg_t                   sched_cfg_o,
+    input  sched_status_t                sched_status_i,
+    output slot_req_t                    slot_req_o,
+    input  logic                         slot_req_ready_i,
+    input  slot_rsp_t                    slot_rsp_i,
+    input  slot_status_t  [NUM_SLOT-1:0] slot_status_i,
+    output slot_clear_t                  slot_clear_o,
+
+    // Timebase and records
+    output tbase_cfg_t    tbase_cfg_o,
+    input  tbase_status_t tbase_status_i,
+    output rec_cfg_t      rec_cfg_o,
+    input  rec_status_t   rec_status_i,
+
+    // Interrupts
+    input  logic [IRQ_SOURCES-1:0] irq_set_i,
+    output logic [    NUM_IRQ-1:0] irq_o
+);
+
+  `include "lmk_assert.svh"
+
+  localparam int unsigned StrbW = REG_DATA_W / 8;
+  localparam int unsigned SlotOffsetW = 7;  // bytes in a slot window
+  localparam int unsigned SlotFieldW = REG_ADDR_W - SlotOffsetW;
+  localparam int unsigned FlagCount = 6;
+
+  localparam logic [SlotFieldW-1:0] SlotFirst = SlotFieldW'(SLOT_BASE >> SlotOffsetW);
+  localparam int unsigned SlotLimit = 32'(SLOT_BASE) + SLOT_COUNT * 32'(SLOT_STRIDE);
+  localparam logic [SlotFieldW-1:0] SlotEnd = SlotFieldW'(SlotLimit >> SlotOffsetW);
+
+  typedef enum logic [1:0] {
+    ACCESS_IDLE,
+    ACCESS_REQUEST,  // slot request raised, waiting for ready
+    ACCESS_WAIT      // slot request taken, waiting for the response
+  } access_state_e;
+
+  // CHANNEL HOLDING
+  logic enable_q;
+  logic aw_full_q, w_full_q, ar_full_q;
+  logic write_busy_q, read_busy_q;
+  reg_addr_t aw_addr_q, ar_addr_q;
+  reg_data_t             w_data_q;
+  logic      [StrbW-1:0] w_strb_q;
+
+  logic aw_take, w_take, ar_take;
+  logic write_start, read_start;
+
+  assign s_axil_awready_o = enable_q && !aw_full_q && !write_busy_q;
+  assign s_axil_wready_o = enable_q && !w_full_q && !write_busy_q;
+  assign s_axil_arready_o = enable_q && !ar_full_q && !read_busy_q;
+
+  assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_take = s_axil_wvalid_i && s_axil_wready_o;
+  assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q  <= 1'b0;
+      aw_full_q <= 1'b0;
+      w_full_q  <= 1'b0;
+      ar_full_q <= 1'b0;
+      aw_addr_q <= '0;
+      ar_addr_q <= '0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+    end else begin
+      enable_q <= init_done_i;
+      if (aw_take) begin
+        aw_full_q <= 1'b1;
+        aw_addr_q <= s_axil_awaddr_i;
+      end else if (write_start) begin
+        aw_full_q <= 1'b0;
+      end
+      if (w_take) begin
+        w_full_q <= 1'b1;
+        w_data_q <= s_axil_wdata_i;
+        w_strb_q <= s_axil_wstrb_i;
+      end else if (write_start) begin
+        w_full_q <= 1'b0;
+      end
+      if (ar_take) begin
+        ar_full_q <= 1'b1;
+        ar_addr_q <= s_axil_araddr_i;
+      end else if (read_start) begin
+        ar_full_q <= 1'b0;
+      end
+    end
+  end
+
+  // ACCESS SELECTION
+  access_state_e state_d, state_q;
+  logic      engine_free;
+  reg_addr_t addr;
+  logic      write_ready;
+
+  assign engine_free = state_q == ACCESS_IDLE;
+  assign write_ready = aw_full_q && w_full_q;
+  // A write and a read ready together are taken write first
+  assign write_start = engine_free && write_ready;
+  assign read_start  = engine_free && !write_ready && ar_full_q;
+  assign addr        = write_ready ? aw_addr_q : ar_addr_q;
+
+  // ADDRESS DECODE
+  logic                   misaligned;
+  logic                   in_slots;
+  logic [ SlotFieldW-1:0] slot_field;
+  logic [     SLOT_W-1:0] slot;
+  logic [SlotOffsetW-1:0] slot_offset;
+  logic                   slot_context;
+  logic [ CTX_ADDR_W-1:0] slot_word;
+  logic                   slot_hi;
+  logic                   slot_ctrl;
+  logic                   slot_status_hit;
+  logic                   slot_flags_hit;
+
+  assign misaligned      = addr[1:0] != 2'b00;
+  assign slot_field      = addr[REG_ADDR_W-1:SlotOffsetW];
+  assign in_slots        = slot_field >= SlotFirst && slot_field < SlotEnd;
+  assign slot            = SLOT_W'(slot_field - SlotFirst);
+  assign slot_offset     = addr[SlotOffsetW-1:0];
+  assign slot_context    = slot_offset < SlotOffsetW'(ADDR_SLOT_CTRL);
+  assign slot_word       = slot_offset[5:3];
+  assign slot_hi         = slot_offset[2];
+  assign slot_ctrl       = slot_offset == SlotOffsetW'(ADDR_SLOT_CTRL);
+  assign slot_status_hit = slot_offset == SlotOffsetW'(ADDR_SLOT_STATUS);
+  assign slot_flags_hit  = slot_offset == SlotOffsetW'(ADDR_SLOT_FLAGS);
+
+  // Byte lanes with a low strobe count as zero for commands and W1C
+  reg_data_t write_lanes;
+
+  always_comb begin
+    for (int lane = 0; lane < StrbW; lane++) begin
+      write_lanes[8*lane+:8] = w_strb_q[lane] ? w_data_q[8*lane+:8] : 8'h00;
+    end
+  end
+
+  // SLOT COMMANDS
+  logic     command_valid;
+  slot_op_e command_op;
+
+  always_comb begin
+    command_valid = 1'b1;
+    command_op    = SLOT_OP_ARM;
+    unique case (write_lanes)
+      reg_data_t'(1) << SLOT_CTRL_ARM_LSB:         command_op = SLOT_OP_ARM;
+      reg_data_t'(1) << SLOT_CTRL_DISABLE_LSB:     command_op = SLOT_OP_DISABLE;
+      reg_data_t'(1) << SLOT_CTRL_COMMIT_RATE_LSB: command_op = SLOT_OP_COMMIT_RATE;
+      reg_data_t'(1) << SLOT_CTRL_COMMIT_MODE_LSB: command_op = SLOT_OP_COMMIT_MODE;
+      default:                                     command_valid = 1'b0;
+    endcase
+  end
+
+  // SLOT STATUS VIEW
+  slot_status_t selected_status;
+  reg_data_t    status_word;
+  reg_data_t    flags_word;
+
+  assign selected_status = slot_status_i[slot];
+
+  always_comb begin
+    status_word = '0;
+    status_word[SLOT_STATUS_STATE_LSB+:SLOT_STATUS_STATE_W] = selected_status.state;
+    status_word[SLOT_STATUS_GENERATION_LSB+:SLOT_STATUS_GENERATION_W] = selected_status.generation;
+    status_word[SLOT_STATUS_RATE_PENDING_LSB] = selected_status.rate_pending;
+    status_word[SLOT_STATUS_MODE_PENDING_LSB] = selected_status.mode_pending;
+
+    flags_word = '0;
+    flags_word[SLOT_FLAGS_START_MISSED_LSB] = selected_status.start_missed;
+    flags_word[SLOT_FLAGS_RATE_LATE_LSB] = selected_status.rate_late;
+    flags_word[SLOT_FLAGS_MODE_LATE_LSB] = selected_status.mode_late;
+    flags_word[SLOT_FLAGS_REFUSED_LSB] = selected_status.refused;
+    flags_word[SLOT_FLAGS_FAULT_LSB] = selected_status.fault;
+    flags_word[SLOT_FLAGS_RESYNC_LOST_LSB] = selected_status.resync;
+  end
+
+  // ACCESS CLASSES
+  logic slot_access;  // carried out by the scheduler
+  logic local_slot;  // slot STATUS, FLAGS or a refused slot access
+  logic local_error;
+  logic regs_write, regs_read;
+  logic regs_error;
+  reg_data_t regs_rdata;
+
+  always_comb begin
+    slot_access = 1'b0;
+    local_slot  = 1'b0;
+    local_error = 1'b0;
+    if (misaligned) begin
+      local_slot  = 1'b1;
+      local_error = 1'b1;
+    end else if (in_slots) begin
+      local_slot = 1'b1;
+      if (slot_context) begin
+        if (!write_ready) begin
+          slot_access = 1'b1;
+        end else if (slot_word < CTX_ADDR_W'(SLOT_CTX_WRITABLE_WORDS)) begin
+          slot_access = 1'b1;
+        end else begin
+          local_error = 1'b1;
+        end
+      end else if (slot_ctrl) begin
+        if (!write_ready) begin
+          local_error = 1'b0;
+        end else if (command_valid) begin
+          slot_access = 1'b1;
+        end else begin
+          local_error = 1'b1;
+        end
+      end else if (slot_status_hit) begin
+        local_error = write_ready;
+      end else if (!slot_flags_hit) begin
+        local_error = 1'b1;
+      end
+      if (slot_access) begin
+        local_slot = 1'b0;
+      end
+    end
+  end
+
+  assign regs_write = write_start && !local_slot && !slot_access;
+  assign regs_read  = read_start && !local_slot && !slot_access;
+
+  // SLOT REQUEST
+  ctx_rate_a_t staging_rate_a;
+  ctx_rate_b_t staging_rate_b;
+  ctx_mode_t   staging_mode;
+
+  slot_req_t request_d, request_q;
+  logic request_write_d, request_write_q;  // the slot access answers a write
+  logic response_valid;
+
+  assign response_valid = slot_rsp_i.valid && !engine_free;
+
+  always_comb begin
+    state_d         = state_q;
+    request_d       = request_q;
+    request_write_d = request_write_q;
+
+    if ((write_start || read_start) && slot_access) begin
+      state_d         = ACCESS_REQUEST;
+      request_write_d = write_start;
+      request_d.valid = 1'b1;
+      request_d.slot  = slot;
+      request_d.word  = slot_word;
+      request_d.hi    = slot_hi;
+      request_d.wdata = w_data_q;
+      request_d.strb  = w_strb_q;
+      if (!write_start) begin
+        request_d.op    = SLOT_OP_READ;
+        request_d.wdata = '0;
+        request_d.strb  = '0;
+      end else if (slot_ctrl) begin
+        request_d.op   = command_op;
+        request_d.word = '0;
+        request_d.hi   = 1'b0;
+        request_d.strb = '0;
+      end else begin
+        request_d.op = SLOT_OP_WRITE;
+      end
+      request_d.rate_a = staging_rate_a;
+      request_d.rate_b = staging_rate_b;
+      request_d.mode   = staging_mode;
+    end
+
+    if (state_q == ACCESS_REQUEST && slot_req_ready_i) begin
+      state_d         = ACCESS_WAIT;
+      request_d.valid = 1'b0;
+    end
+
+    // The response may come in the cycle the request is taken
+    if (response_valid) begin
+      state_d         = ACCESS_IDLE;
+      request_d.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= ACCESS_IDLE;
+      request_q       <= '0;
+      request_write_q <= 1'b0;
+    end else begin
+      state_q         <= state_d;
+      request_q       <= request_d;
+      request_write_q <= request_write_d;
+    end
+  end
+
+  assign slot_req_o = request_q;
+
+  // SLOT FLAG CLEAR
+  slot_clear_t clear_q;
+  logic [FlagCount-1:0] clear_mask;
+
+  // The clear mask follows the flag order of slot_status_t, start_missed in the top bit.
+  assign clear_mask = {
+    write_lanes[SLOT_FLAGS_START_MISSED_LSB],
+    write_lanes[SLOT_FLAGS_RATE_LATE_LSB],
+    write_lanes[SLOT_FLAGS_MODE_LATE_LSB],
+    write_lanes[SLOT_FLAGS_REFUSED_LSB],
+    write_lanes[SLOT_FLAGS_FAULT_LSB],
+    write_lanes[SLOT_FLAGS_RESYNC_LOST_LSB]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q.valid <= write_start && in_slots && !misaligned && slot_flags_hit;
+      clear_q.slot  <= slot;
+      clear_q.clear <= clear_mask;
+    end
+  end
+
+  assign slot_clear_o = clear_q;
+
+  // RESPONSES
+  logic bvalid_q, rvalid_q;
+  logic [1:0] bresp_q, rresp_q;
+  reg_data_t rdata_q;
+  reg_data_t local_rdata;
+  logic      read_error;
+
+  always_comb begin
+    local_rdata = regs_rdata;
+    read_error  = regs_error;
+    if (local_slot) begin
+      read_error = local_error;
+      if (slot_status_hit) begin
+        local_rdata = status_word;
+      end else if (slot_flags_hit) begin
+        local_rdata = flags_word;
+      end else begin
+        local_rdata = '0;
+      end
+      if (local_error) begin
+        local_rdata = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bvalid_q     <= 1'b0;
+      bresp_q      <= RESP_OKAY;
+      rvalid_q     <= 1'b0;
+      rresp_q      <= RESP_OKAY;
+      rdata_q      <= '0;
+      write_busy_q <= 1'b0;
+      read_busy_q  <= 1'b0;
+    end else begin
+      // Write side
+      if (write_start) begin
+        write_busy_q <= 1'b1;
+      end else if (bvalid_q && s_axil_bready_i) begin
+        write_busy_q <= 1'b0;
+      end
+      if (write_start && !slot_access) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= (local_slot ? local_error : regs_error) ? RESP_SLVERR : RESP_OKAY;
+      end else if (response_valid && request_write_q) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= slot_rsp_i.error ? RESP_SLVERR : RESP_OKAY;
+      end else if (s_axil_bready_i) begin
+        bvalid_q <= 1'b0;
+      end
+
+      // Read side
+      if (read_start) begin
+        read_busy_q <= 1'b1;
+      end else if (rvalid_q && s_axil_rready_i) begin
+        read_busy_q <= 1'b0;
+      end
+      if (read_start && !slot_access) begin
+        rvalid_q <= 1'b1;
+        rresp_q  <= read_error ? RESP_SLVERR : RESP_OKAY;
+        rdata_q  <= local_rdata;
+      end else if (response_valid && !request_write_q) begin
+        rvalid_q <= 1'b1;
+        rresp_q  <= slot_rsp_i.error ? RESP_SLVERR : RESP_OKAY;
+        rdata_q  <= slot_rsp_i.error ? '0 : slot_rsp_i.rdata;
+      end else if (s_axil_rready_i) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign s_axil_bvalid_o = bvalid_q;
+  assign s_axil_bresp_o  = bresp_q;
+  assign s_axil_rvalid_o = rvalid_q;
+  assign s_axil_rresp_o  = rresp_q;
+  assign s_axil_rdata_o  = rdata_q;
+
+  // REGISTER FILE
+  lmk_csr_regs u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (regs_write),
+      .read_i        (regs_read),
+      .addr_i        (addr),
+      .wdata_i       (w_data_q),
+      .wstrb_i       (w_strb_q),
+      .error_o       (regs_error),
+      .rdata_o       (regs_rdata),
+      .fe_cfg_o      (fe_cfg_o),
+      .dfe_cfg_o     (dfe_cfg_o),
+      .dfe_status_i  (dfe_status_i),
+      .sched_cfg_o   (sched_cfg_o),
+      .sched_status_i(sched_status_i),
+      .tbase_cfg_o   (tbase_cfg_o),
+      .tbase_status_i(tbase_status_i),
+      .rec_cfg_o     (rec_cfg_o),
+      .rec_status_i  (rec_status_i),
+      .rate_a_o      (staging_rate_a),
+      .rate_b_o      (staging_rate_b),
+      .mode_o        (staging_mode),
+      .irq_set_i     (irq_set_i),
+      .irq_o         (irq_o)
+  );
+
+  // Protection bits are not used by this slave
+  logic unused;
+  assign unused = ^{s_axil_awprot_i, s_axil_arprot_i};
+
+  // ASSERTIONS
+  `LMK_ASSERT_HANDSHAKE(a_b_held, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_r_held, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rresp_o, s_axil_rdata_o
+                        }, clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_slot_req_held, slot_req_o.valid, slot_req_ready_i, slot_req_o, clk_i,
+                        rst_ni)
+  `LMK_ASSERT(a_aw_stable, s_axil_awvalid_i && !s_axil_awready_o |=> s_axil_awvalid_i && $stable
+                           (s_axil_awaddr_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_w_stable, s_axil_wvalid_i && !s_axil_wready_o |=> s_axil_wvalid_i && $stable
+                          ({s_axil_wdata_i, s_axil_wstrb_i}), clk_i, rst_ni)
+  `LMK_ASSERT(a_ar_stable, s_axil_arvalid_i && !s_axil_arready_o |=> s_axil_arvalid_i && $stable
+                           (s_axil_araddr_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_no_ready_before_init,
+              !enable_q |-> !(s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_rsp_expected, slot_rsp_i.valid |-> !engine_free, clk_i, rst_ni)
+  `LMK_ASSERT(a_request_in_state, slot_req_o.valid == (state_q == ACCESS_REQUEST), clk_i, rst_ni)
+  `LMK_ASSERT(a_slot_write_b_after_rsp,
+              slot_rsp_i.valid && request_write_q |=> s_axil_bvalid_o && !$past(s_axil_bvalid_o),
+              clk_i, rst_ni)
+  `LMK_ASSERT(a_one_start, !(write_start && read_start), clk_i, rst_ni)
+  `LMK_ASSERT(a_b_only_when_busy, s_axil_bvalid_o |-> write_busy_q, clk_i, rst_ni)
+  `LMK_ASSERT(a_r_only_when_busy, s_axil_rvalid_o |-> read_busy_q, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(a_ready_known, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o}, clk_i,
+                    rst_ni)
+  `LMK_ASSERT_KNOWN(a_valid_known, {s_axil_bvalid_o, s_axil_rvalid_o, slot_req_o.valid,
+                                    slot_clear_o.valid}, clk_i, rst_ni)
+  `LMK_COVER(c_read_write_same_cycle, aw_full_q && w_full_q && ar_full_q && engine_free, clk_i,
+             rst_ni)
+  `LMK_COVER(c_rsp_with_ready, state_q == ACCESS_REQUEST && slot_req_ready_i && slot_rsp_i.valid,
+             clk_i, rst_ni)
+  `LMK_COVER(c_slot_refused, slot_rsp_i.valid && slot_rsp_i.error, clk_i, rst_ni)
+
+endmodule

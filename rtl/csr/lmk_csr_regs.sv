@@ -1,0 +1,607 @@
+// Register file of the units behind the register block, outside the slot windows.
+module lmk_csr_regs
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+  import lmk_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Access executed in this cycle
+    input  logic            write_i,
+    input  logic            read_i,
+    input  reg_addr_t       addr_i,
+    input  reg_data_t       wdata_i,
+    input  logic      [3:0] wstrb_i,
+    output logic            error_o,
+    output reg_data_t       rdata_o,
+
+    // Units
+    output fe_cfg_t                     fe_cfg_o,
+    output dfe_cfg_t      [NUM_ANT-1:0] dfe_cfg_o,
+    input  dfe_status_t   [NUM_ANT-1:0] dfe_status_i,
+    output sched_cfg_t                  sched_cfg_o,
+    input  sched_status_t               sched_status_i,
+    output tbase_cfg_t                  tbase_cfg_o,
+    input  tbase_status_t               tbase_status_i,
+    output rec_cfg_t                    rec_cfg_o,
+    input  rec_status_t                 rec_status_i,
+
+    // Staging contents for a commit
+    output ctx_rate_a_t rate_a_o,
+    output ctx_rate_b_t rate_b_o,
+    output ctx_mode_t   mode_o,
+
+    // Interrupts
+    input  logic [IRQ_SOURCES-1:0] irq_set_i,
+    output logic [    NUM_IRQ-1:0] irq_o
+);
+
+  `include "lmk_assert.svh"
+
+  // TABLES
+  typedef struct packed {
+    reg_addr_t addr;
+    reg_data_t mask;   // bits that are stored
+    reg_data_t reset;
+  } rw_entry_t;
+
+  typedef enum int unsigned {
+    RW_FE_CTRL,
+    RW_IRQ_ENABLE,
+    RW_SCRUB_CTRL,
+    RW_RATE_CARR,
+    RW_RATE_CODE,
+    RW_RATE_STEPS,
+    RW_RATE_TARGET,
+    RW_MODE_FIELDS,
+    RW_MODE_TARGET,
+    RW_TIC_CTRL,
+    RW_TIC_PERIOD,
+    RW_TIC_FIRST_LO,
+    RW_TIC_FIRST_HI,
+    RW_PPS_CTRL,
+    RW_PPS_TIME_LO,
+    RW_PPS_TIME_HI,
+    RW_PPS_WIDTH,
+    RW_PPS_PERIOD_LO,
+    RW_PPS_PERIOD_HI,
+    RW_EVENT_CTRL,
+    RW_REC_CTRL,
+    RW_REC_BASE,
+    RW_REC_SIZE,
+    RW_REC_RD_INDEX,
+    RW_REC_COAL_COUNT,
+    RW_REC_COAL_TIMEOUT,
+    RW_COUNT
+  } rw_reg_e;
+
+  typedef enum int unsigned {
+    DFE_DC_CTRL,
+    DFE_GPS_FCW,
+    DFE_GLO_FCW,
+    DFE_REQ_SHIFT,
+    DFE_AGC_CTRL,
+    DFE_AGC_LIMITS,
+    DFE_AGC_TARGET,
+    DFE_AGC_DEADBAND,
+    DFE_RW_COUNT
+  } dfe_reg_e;
+
+  localparam reg_data_t AllBits = '1;
+  localparam reg_data_t TicBits = AllBits << TIC_ALIGN_W;
+
+  function automatic reg_data_t field(input int unsigned lsb, input int unsigned width);
+    return ((reg_data_t'(1) << width) - 1) << lsb;
+  endfunction
+
+  function automatic rw_entry_t rw_entry(input rw_reg_e index);
+    case (index)
+      RW_FE_CTRL:
+      return
+      '{
+          ADDR_FE_CTRL,
+          field
+          (
+              FE_CTRL_ANT_ENABLE_LSB, FE_CTRL_ANT_ENABLE_W
+          ) |
+          field
+          (
+              FE_CTRL_MASTER_LSB, FE_CTRL_MASTER_W
+          ),
+          FE_CTRL_RESET
+      }
+      ;
+      RW_IRQ_ENABLE: return '{ADDR_IRQ_ENABLE, IRQ_VALID_BITS, IRQ_ENABLE_RESET};
+      RW_SCRUB_CTRL:
+      return
+      '{
+          ADDR_SCRUB_CTRL,
+          field
+          (
+              SCRUB_CTRL_ENABLE_LSB, SCRUB_CTRL_ENABLE_W
+          ) |
+          field
+          (
+              SCRUB_CTRL_INTERVAL_LSB, SCRUB_CTRL_INTERVAL_W
+          ),
+          SCRUB_CTRL_RESET
+      }
+      ;
+      RW_RATE_CARR: return '{ADDR_RATE_CARR, AllBits, RATE_CARR_RESET};
+      RW_RATE_CODE: return '{ADDR_RATE_CODE, AllBits, RATE_CODE_RESET};
+      RW_RATE_STEPS: return '{ADDR_RATE_STEPS, AllBits, RATE_STEPS_RESET};
+      RW_RATE_TARGET: return '{ADDR_RATE_TARGET, AllBits, RATE_TARGET_RESET};
+      RW_MODE_FIELDS:
+      return
+      '{
+          ADDR_MODE_FIELDS,
+          field
+          (
+              MODE_FIELDS_PROFILE_LSB, MODE_FIELDS_PROFILE_W
+          ) |
+          field
+          (
+              MODE_FIELDS_WIPE_LSB, MODE_FIELDS_WIPE_W
+          ) |
+          field
+          (
+              MODE_FIELDS_PARTIAL_LSB, MODE_FIELDS_PARTIAL_W
+          ) |
+          field
+          (
+              MODE_FIELDS_SPACING_LSB, MODE_FIELDS_SPACING_W
+          ) |
+          field
+          (
+              MODE_FIELDS_INT_LEN_LSB, MODE_FIELDS_INT_LEN_W
+          ) |
+          field
+          (
+              MODE_FIELDS_MS_IN_BIT_LSB, MODE_FIELDS_MS_IN_BIT_W
+          ) |
+          field
+          (
+              MODE_FIELDS_ALIGN_LSB, MODE_FIELDS_ALIGN_W
+          ),
+          MODE_FIELDS_RESET
+      }
+      ;
+      RW_MODE_TARGET: return '{ADDR_MODE_TARGET, AllBits, MODE_TARGET_RESET};
+      RW_TIC_CTRL:
+      return '{ADDR_TIC_CTRL, field(TIC_CTRL_PERIODIC_LSB, TIC_CTRL_PERIODIC_W), TIC_CTRL_RESET};
+      RW_TIC_PERIOD: return '{ADDR_TIC_PERIOD, TicBits, TIC_PERIOD_RESET};
+      RW_TIC_FIRST_LO: return '{ADDR_TIC_FIRST_LO, TicBits, TIC_FIRST_LO_RESET};
+      RW_TIC_FIRST_HI: return '{ADDR_TIC_FIRST_HI, AllBits, TIC_FIRST_HI_RESET};
+      RW_PPS_CTRL:
+      return '{ADDR_PPS_CTRL, field(PPS_CTRL_ENABLE_LSB, PPS_CTRL_ENABLE_W), PPS_CTRL_RESET};
+      RW_PPS_TIME_LO: return '{ADDR_PPS_TIME_LO, AllBits, PPS_TIME_LO_RESET};
+      RW_PPS_TIME_HI: return '{ADDR_PPS_TIME_HI, AllBits, PPS_TIME_HI_RESET};
+      RW_PPS_WIDTH: return '{ADDR_PPS_WIDTH, AllBits, PPS_WIDTH_RESET};
+      RW_PPS_PERIOD_LO: return '{ADDR_PPS_PERIOD_LO, AllBits, PPS_PERIOD_LO_RESET};
+      RW_PPS_PERIOD_HI: return '{ADDR_PPS_PERIOD_HI, AllBits, PPS_PERIOD_HI_RESET};
+      RW_EVENT_CTRL:
+      return
+      '{
+          ADDR_EVENT_CTRL,
+          field
+          (
+              EVENT_CTRL_ENABLE_LSB, EVENT_CTRL_ENABLE_W
+          ) |
+          field
+          (
+              EVENT_CTRL_EDGE0_LSB, EVENT_CTRL_EDGE0_W
+          ) |
+          field
+          (
+              EVENT_CTRL_EDGE1_LSB, EVENT_CTRL_EDGE1_W
+          ),
+          EVENT_CTRL_RESET
+      }
+      ;
+      RW_REC_CTRL:
+      return '{ADDR_REC_CTRL, field(REC_CTRL_ENABLE_LSB, REC_CTRL_ENABLE_W), REC_CTRL_RESET};
+      RW_REC_BASE:
+      return '{ADDR_REC_BASE, field(REC_BASE_ADDR_LSB, REC_BASE_ADDR_W), REC_BASE_RESET};
+      RW_REC_SIZE:
+      return '{ADDR_REC_SIZE, field(REC_SIZE_VALUE_LSB, REC_SIZE_VALUE_W), REC_SIZE_RESET};
+      RW_REC_RD_INDEX:
+      return
+      '{ADDR_REC_RD_INDEX, field(REC_RD_INDEX_VALUE_LSB, REC_RD_INDEX_VALUE_W), REC_RD_INDEX_RESET}
+      ;
+      RW_REC_COAL_COUNT:
+      return
+      '{
+          ADDR_REC_COAL_COUNT,
+          field(REC_COAL_COUNT_VALUE_LSB, REC_COAL_COUNT_VALUE_W),
+          REC_COAL_COUNT_RESET
+      }
+      ;
+      RW_REC_COAL_TIMEOUT: return '{ADDR_REC_COAL_TIMEOUT, AllBits, REC_COAL_TIMEOUT_RESET};
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic rw_entry_t dfe_entry(input dfe_reg_e index);
+    case (index)
+      DFE_DC_CTRL:
+      return
+      '{ADDR_DFE_DC_CTRL, field(DFE_DC_CTRL_SHIFT_LSB, DFE_DC_CTRL_SHIFT_W), DFE_DC_CTRL_RESET}
+      ;
+      DFE_GPS_FCW: return '{ADDR_DFE_GPS_FCW, AllBits, DFE_GPS_FCW_RESET};
+      DFE_GLO_FCW: return '{ADDR_DFE_GLO_FCW, AllBits, DFE_GLO_FCW_RESET};
+      DFE_REQ_SHIFT:
+      return
+      '{
+          ADDR_DFE_REQ_SHIFT,
+          field
+          (
+              DFE_REQ_SHIFT_GPS_LSB, DFE_REQ_SHIFT_GPS_W
+          ) |
+          field
+          (
+              DFE_REQ_SHIFT_GLO_LSB, DFE_REQ_SHIFT_GLO_W
+          ),
+          DFE_REQ_SHIFT_RESET
+      }
+      ;
+      DFE_AGC_CTRL:
+      return
+      '{
+          ADDR_DFE_AGC_CTRL,
+          field
+          (
+              DFE_AGC_CTRL_MANUAL_LSB, DFE_AGC_CTRL_MANUAL_W
+          ) |
+          field
+          (
+              DFE_AGC_CTRL_GAIN_LSB, DFE_AGC_CTRL_GAIN_W
+          ) |
+          field
+          (
+              DFE_AGC_CTRL_WINDOW_LSB, DFE_AGC_CTRL_WINDOW_W
+          ),
+          DFE_AGC_CTRL_RESET
+      }
+      ;
+      DFE_AGC_LIMITS:
+      return
+      '{
+          ADDR_DFE_AGC_LIMITS,
+          field
+          (
+              DFE_AGC_LIMITS_MIN_LSB, DFE_AGC_LIMITS_MIN_W
+          ) |
+          field
+          (
+              DFE_AGC_LIMITS_MAX_LSB, DFE_AGC_LIMITS_MAX_W
+          ),
+          DFE_AGC_LIMITS_RESET
+      }
+      ;
+      DFE_AGC_TARGET:
+      return
+      '{
+          ADDR_DFE_AGC_TARGET,
+          field(DFE_AGC_TARGET_VALUE_LSB, DFE_AGC_TARGET_VALUE_W),
+          DFE_AGC_TARGET_RESET
+      }
+      ;
+      DFE_AGC_DEADBAND:
+      return
+      '{
+          ADDR_DFE_AGC_DEADBAND,
+          field(DFE_AGC_DEADBAND_VALUE_LSB, DFE_AGC_DEADBAND_VALUE_W),
+          DFE_AGC_DEADBAND_RESET
+      }
+      ;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic reg_addr_t dfe_address(input reg_addr_t antenna, input reg_addr_t offset);
+    return DFE_BASE + antenna * DFE_STRIDE + offset;
+  endfunction
+
+  // BYTE LANES
+  reg_data_t lane_mask;
+  reg_data_t wdata_lanes;  // disabled lanes read as zero, for W1C and WO bits
+
+  always_comb begin
+    for (int lane = 0; lane < REG_DATA_W / 8; lane++) begin
+      lane_mask[8*lane+:8] = {8{wstrb_i[lane]}};
+    end
+  end
+
+  assign wdata_lanes = wdata_i & lane_mask;
+
+  // GLOBAL RW REGISTERS
+  reg_data_t [RW_COUNT-1:0] rw_q;
+  reg_data_t [RW_COUNT-1:0] rw_merged;
+  logic      [RW_COUNT-1:0] rw_hit;
+  logic                     write_refused;
+
+  for (genvar index = 0; index < RW_COUNT; index++) begin : g_rw
+    localparam rw_entry_t Entry = rw_entry(rw_reg_e'(index));
+
+    assign rw_hit[index]    = addr_i == Entry.addr;
+    assign rw_merged[index] = ((rw_q[index] & ~lane_mask) | wdata_lanes) & Entry.mask;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rw_q[index] <= Entry.reset;
+      end else if (write_i && rw_hit[index] && !write_refused) begin
+        rw_q[index] <= rw_merged[index];
+      end
+    end
+  end
+
+  // Minimum values are checked after the byte lanes are merged
+  assign write_refused = (rw_hit[RW_TIC_PERIOD] && rw_merged[RW_TIC_PERIOD] < TIC_PERIOD_MIN)
+                       || (rw_hit[RW_REC_SIZE] && rw_merged[RW_REC_SIZE] < REC_SIZE_MIN);
+
+  // FRONT-END RW REGISTERS
+  reg_data_t [NUM_ANT-1:0][DFE_RW_COUNT-1:0] dfe_q;
+  logic      [NUM_ANT-1:0][DFE_RW_COUNT-1:0] dfe_hit;
+
+  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_dfe
+    for (genvar index = 0; index < DFE_RW_COUNT; index++) begin : g_reg
+      localparam rw_entry_t Entry = dfe_entry(dfe_reg_e'(index));
+      localparam reg_addr_t Address = dfe_address(reg_addr_t'(antenna), Entry.addr);
+
+      assign dfe_hit[antenna][index] = addr_i == Address;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          dfe_q[antenna][index] <= Entry.reset;
+        end else if (write_i && dfe_hit[antenna][index]) begin
+          dfe_q[antenna][index] <= ((dfe_q[antenna][index] & ~lane_mask) | wdata_lanes)
+                                   & Entry.mask;
+        end
+      end
+    end
+  end
+
+  // W1C AND COMMAND DECODE
+  logic hit_irq_status;
+  logic hit_strobe_err;
+
+  assign hit_irq_status = addr_i == ADDR_IRQ_STATUS;
+  assign hit_strobe_err = addr_i == ADDR_STROBE_ERR;
+
+  // READ-ONLY SOURCES
+  logic                        ro_hit;
+  reg_data_t                   ro_data;
+  reg_data_t                   sample_hi_q;
+
+  logic      [IRQ_SOURCES-1:0] irq_status;
+  logic      [    NUM_ANT-1:0] strobe_error;
+
+  always_comb begin
+    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+      strobe_error[antenna] = dfe_status_i[antenna].strobe_error;
+    end
+  end
+
+  always_comb begin
+    ro_hit  = 1'b1;
+    ro_data = '0;
+    unique case (addr_i)
+      ADDR_ID: ro_data = ID_VALUE;
+      ADDR_VERSION: ro_data = VERSION_VALUE;
+      ADDR_STATUS: begin
+        ro_data[STATUS_INIT_DONE_LSB]   = sched_status_i.init_done;
+        ro_data[STATUS_REC_STOPPED_LSB] = rec_status_i.stopped;
+        ro_data[STATUS_REC_IDLE_LSB]    = rec_status_i.idle;
+      end
+      ADDR_IRQ_LINES: ro_data[IRQ_LINES_LINE_LSB+:IRQ_LINES_LINE_W] = irq_o;
+      ADDR_CTX_CORRECTED: ro_data[COUNTER_VALUE_LSB+:COUNTER_VALUE_W] = sched_status_i.corrected;
+      ADDR_CTX_UNCORRECTED:
+      ro_data[COUNTER_VALUE_LSB+:COUNTER_VALUE_W] = sched_status_i.uncorrected;
+      ADDR_LATE_UPDATES: ro_data[COUNTER_VALUE_LSB+:COUNTER_VALUE_W] = sched_status_i.late;
+      ADDR_RING_OVERRUNS: ro_data[COUNTER_VALUE_LSB+:COUNTER_VALUE_W] = sched_status_i.overruns;
+      ADDR_GPS_BLOCK: ro_data[BLOCK_INDEX_LSB+:BLOCK_INDEX_W] = sched_status_i.gps_block;
+      ADDR_GLO_BLOCK: ro_data[BLOCK_INDEX_LSB+:BLOCK_INDEX_W] = sched_status_i.glo_block;
+      ADDR_SAMPLE_LO: ro_data = tbase_status_i.sample[REG_DATA_W-1:0];
+      ADDR_SAMPLE_HI: ro_data = sample_hi_q;
+      ADDR_TIC_NUMBER:
+      ro_data[TIC_NUMBER_VALUE_LSB+:TIC_NUMBER_VALUE_W] = tbase_status_i.tic_number;
+      ADDR_TIC_SKIPPED:
+      ro_data[TIC_SKIPPED_COUNT_LSB+:TIC_SKIPPED_COUNT_W] = tbase_status_i.tic_skipped;
+      ADDR_EVENT0_MISSED:
+      ro_data[EVENT_MISSED_COUNT_LSB+:EVENT_MISSED_COUNT_W] = tbase_status_i.event_missed[0];
+      ADDR_EVENT1_MISSED:
+      ro_data[EVENT_MISSED_COUNT_LSB+:EVENT_MISSED_COUNT_W] = tbase_status_i.event_missed[1];
+      ADDR_REC_WR_INDEX:
+      ro_data[REC_WR_INDEX_VALUE_LSB+:REC_WR_INDEX_VALUE_W] = rec_status_i.wr_index;
+      ADDR_REC_STATUS: begin
+        ro_data[REC_STATUS_STOPPED_LSB] = rec_status_i.stopped;
+        ro_data[REC_STATUS_IDLE_LSB]    = rec_status_i.idle;
+      end
+      ADDR_REC_NEXT_SEQ: ro_data = rec_status_i.next_seq;
+      default: ro_hit = 1'b0;
+    endcase
+
+    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+      for (int bin = 0; bin < HIST_BINS; bin++) begin
+        if (addr_i == dfe_address(
+                reg_addr_t'(antenna), ADDR_DFE_HIST0 + reg_addr_t'(4 * bin)
+            )) begin
+          ro_hit = 1'b1;
+          ro_data[DFE_HIST_COUNT_LSB+:DFE_HIST_COUNT_W] = dfe_status_i[antenna].hist[bin];
+        end
+      end
+      if (addr_i == dfe_address(reg_addr_t'(antenna), ADDR_DFE_GAIN)) begin
+        ro_hit = 1'b1;
+        ro_data[DFE_GAIN_VALUE_LSB+:DFE_GAIN_VALUE_W] = dfe_status_i[antenna].gain;
+      end
+    end
+
+    for (int kind = 0; kind < REC_DROPS_COUNT; kind++) begin
+      if (addr_i == REC_DROPS_BASE + reg_addr_t'(kind) * REC_DROPS_STRIDE) begin
+        ro_hit = 1'b1;
+        ro_data[REC_DROPS_VALUE_LSB+:REC_DROPS_VALUE_W] = rec_status_i.drops[kind];
+      end
+    end
+  end
+
+  // READ DATA AND RESPONSE
+  logic rw_any_hit;
+
+  assign rw_any_hit = (|rw_hit) || (|dfe_hit);
+
+  always_comb begin
+    rdata_o = ro_data;
+    for (int index = 0; index < RW_COUNT; index++) begin
+      rdata_o |= rw_hit[index] ? rw_q[index] : '0;
+    end
+    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+      for (int index = 0; index < DFE_RW_COUNT; index++) begin
+        rdata_o |= dfe_hit[antenna][index] ? dfe_q[antenna][index] : '0;
+      end
+    end
+    if (hit_irq_status) begin
+      rdata_o = REG_DATA_W'(irq_status);
+    end
+    if (hit_strobe_err) begin
+      rdata_o = REG_DATA_W'(strobe_error);
+    end
+  end
+
+  always_comb begin
+    if (write_i) begin
+      error_o = !(rw_any_hit || hit_irq_status || hit_strobe_err) || write_refused;
+    end else begin
+      error_o = !(rw_any_hit || hit_irq_status || hit_strobe_err || ro_hit);
+    end
+  end
+
+  // PULSES AND CAPTURES
+  logic [    NUM_ANT-1:0] strobe_clear_q;
+  logic                   tic_request_q;
+  logic                   rec_restart_q;
+  logic [    NUM_ANT-1:0] strobe_error_q;
+  logic [IRQ_SOURCES-1:0] irq_clear;
+  logic [IRQ_SOURCES-1:0] irq_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_clear_q <= '0;
+      tic_request_q  <= 1'b0;
+      rec_restart_q  <= 1'b0;
+      sample_hi_q    <= '0;
+      strobe_error_q <= '0;
+    end else begin
+      strobe_clear_q <= (write_i && hit_strobe_err)
+                      ? wdata_lanes[STROBE_ERR_ANT_LSB+:STROBE_ERR_ANT_W] : '0;
+      tic_request_q <= write_i && rw_hit[RW_TIC_CTRL] && wdata_lanes[TIC_CTRL_REQUEST_LSB];
+      rec_restart_q <= write_i && rw_hit[RW_REC_CTRL] && wdata_lanes[REC_CTRL_RESTART_LSB];
+      strobe_error_q <= strobe_error;
+      if (read_i && addr_i == ADDR_SAMPLE_LO) begin
+        sample_hi_q <= tbase_status_i.sample[TIME_W-1:REG_DATA_W];
+      end
+    end
+  end
+
+  // INTERRUPTS
+  // The strobe interrupt is raised here on a new mismatch of any antenna, so its input is unused.
+  always_comb begin
+    irq_set = irq_set_i;
+    irq_set[IRQ_STROBE_LSB] = |(strobe_error & ~strobe_error_q);
+  end
+
+  assign irq_clear = (write_i && hit_irq_status) ? wdata_lanes[IRQ_SOURCES-1:0] : '0;
+
+  lmk_csr_irq u_irq (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .set_i   (irq_set),
+      .clear_i (irq_clear),
+      .enable_i(rw_q[RW_IRQ_ENABLE][IRQ_SOURCES-1:0]),
+      .status_o(irq_status),
+      .irq_o   (irq_o)
+  );
+
+  // CONFIGURATION OUTPUTS
+  always_comb begin
+    fe_cfg_o.ant_enable         = rw_q[RW_FE_CTRL][FE_CTRL_ANT_ENABLE_LSB+:FE_CTRL_ANT_ENABLE_W];
+    fe_cfg_o.master             = rw_q[RW_FE_CTRL][FE_CTRL_MASTER_LSB+:FE_CTRL_MASTER_W];
+    fe_cfg_o.strobe_error_clear = strobe_clear_q;
+
+    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+      dfe_cfg_o[antenna].dc_shift =
+          dfe_q[antenna][DFE_DC_CTRL][DFE_DC_CTRL_SHIFT_LSB+:DFE_DC_CTRL_SHIFT_W];
+      dfe_cfg_o[antenna].gps_fcw = dfe_q[antenna][DFE_GPS_FCW];
+      dfe_cfg_o[antenna].glo_fcw = dfe_q[antenna][DFE_GLO_FCW];
+      dfe_cfg_o[antenna].gps_shift =
+          dfe_q[antenna][DFE_REQ_SHIFT][DFE_REQ_SHIFT_GPS_LSB+:DFE_REQ_SHIFT_GPS_W];
+      dfe_cfg_o[antenna].glo_shift =
+          dfe_q[antenna][DFE_REQ_SHIFT][DFE_REQ_SHIFT_GLO_LSB+:DFE_REQ_SHIFT_GLO_W];
+      dfe_cfg_o[antenna].agc_manual = dfe_q[antenna][DFE_AGC_CTRL][DFE_AGC_CTRL_MANUAL_LSB];
+      dfe_cfg_o[antenna].gain_manual =
+          dfe_q[antenna][DFE_AGC_CTRL][DFE_AGC_CTRL_GAIN_LSB+:DFE_AGC_CTRL_GAIN_W];
+      dfe_cfg_o[antenna].agc_window =
+          dfe_q[antenna][DFE_AGC_CTRL][DFE_AGC_CTRL_WINDOW_LSB+:DFE_AGC_CTRL_WINDOW_W];
+      dfe_cfg_o[antenna].gain_min =
+          dfe_q[antenna][DFE_AGC_LIMITS][DFE_AGC_LIMITS_MIN_LSB+:DFE_AGC_LIMITS_MIN_W];
+      dfe_cfg_o[antenna].gain_max =
+          dfe_q[antenna][DFE_AGC_LIMITS][DFE_AGC_LIMITS_MAX_LSB+:DFE_AGC_LIMITS_MAX_W];
+      dfe_cfg_o[antenna].agc_target =
+          dfe_q[antenna][DFE_AGC_TARGET][DFE_AGC_TARGET_VALUE_LSB+:DFE_AGC_TARGET_VALUE_W];
+      dfe_cfg_o[antenna].agc_deadband =
+          dfe_q[antenna][DFE_AGC_DEADBAND][DFE_AGC_DEADBAND_VALUE_LSB+:DFE_AGC_DEADBAND_VALUE_W];
+    end
+
+    sched_cfg_o.scrub_enable = rw_q[RW_SCRUB_CTRL][SCRUB_CTRL_ENABLE_LSB];
+    sched_cfg_o.scrub_interval =
+        rw_q[RW_SCRUB_CTRL][SCRUB_CTRL_INTERVAL_LSB+:SCRUB_CTRL_INTERVAL_W];
+
+    tbase_cfg_o.tic_periodic = rw_q[RW_TIC_CTRL][TIC_CTRL_PERIODIC_LSB];
+    tbase_cfg_o.tic_first = {rw_q[RW_TIC_FIRST_HI], rw_q[RW_TIC_FIRST_LO]};
+    tbase_cfg_o.tic_period = rw_q[RW_TIC_PERIOD];
+    tbase_cfg_o.tic_request = tic_request_q;
+    tbase_cfg_o.pps_enable = rw_q[RW_PPS_CTRL][PPS_CTRL_ENABLE_LSB];
+    tbase_cfg_o.pps_time = {rw_q[RW_PPS_TIME_HI], rw_q[RW_PPS_TIME_LO]};
+    tbase_cfg_o.pps_width = rw_q[RW_PPS_WIDTH];
+    tbase_cfg_o.pps_period = {rw_q[RW_PPS_PERIOD_HI], rw_q[RW_PPS_PERIOD_LO]};
+    tbase_cfg_o.event_enable = rw_q[RW_EVENT_CTRL][EVENT_CTRL_ENABLE_LSB+:EVENT_CTRL_ENABLE_W];
+    tbase_cfg_o.event_edge[0] = rw_q[RW_EVENT_CTRL][EVENT_CTRL_EDGE0_LSB+:EVENT_CTRL_EDGE0_W];
+    tbase_cfg_o.event_edge[1] = rw_q[RW_EVENT_CTRL][EVENT_CTRL_EDGE1_LSB+:EVENT_CTRL_EDGE1_W];
+
+    rec_cfg_o.enable = rw_q[RW_REC_CTRL][REC_CTRL_ENABLE_LSB];
+    rec_cfg_o.restart = rec_restart_q;
+    rec_cfg_o.base = rw_q[RW_REC_BASE];
+    rec_cfg_o.size = rw_q[RW_REC_SIZE][REC_SIZE_VALUE_LSB+:REC_SIZE_VALUE_W];
+    rec_cfg_o.rd_index = rw_q[RW_REC_RD_INDEX][REC_RD_INDEX_VALUE_LSB+:REC_RD_INDEX_VALUE_W];
+    rec_cfg_o.coal_count   =
+        rw_q[RW_REC_COAL_COUNT][REC_COAL_COUNT_VALUE_LSB+:REC_COAL_COUNT_VALUE_W];
+    rec_cfg_o.coal_timeout = rw_q[RW_REC_COAL_TIMEOUT];
+  end
+
+  // STAGING
+  always_comb begin
+    rate_a_o.code_rate = rw_q[RW_RATE_CODE];
+    rate_a_o.carr_rate = rw_q[RW_RATE_CARR];
+    rate_b_o.target    = rw_q[RW_RATE_TARGET];
+    rate_b_o.code_step = rw_q[RW_RATE_STEPS][RATE_STEPS_CODE_LSB+:RATE_STEPS_CODE_W];
+    rate_b_o.carr_step = rw_q[RW_RATE_STEPS][RATE_STEPS_CARR_LSB+:RATE_STEPS_CARR_W];
+    mode_o             = {rw_q[RW_MODE_TARGET], rw_q[RW_MODE_FIELDS]};
+  end
+
+  // Part of the status bundles is read elsewhere or not at all
+  logic unused;
+  assign unused = ^{rec_status_i.irq, irq_set_i[IRQ_STROBE_LSB]};
+
+  // ASSERTIONS
+  `LMK_ASSERT(a_one_access, !(write_i && read_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_one_rw_hit, $onehot0({rw_hit, dfe_hit, hit_irq_status, hit_strobe_err}), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_rw_not_ro, !(rw_any_hit && ro_hit), clk_i, rst_ni)
+  `LMK_ASSERT(a_tic_period_min, rw_q[RW_TIC_PERIOD] >= TIC_PERIOD_MIN, clk_i, rst_ni)
+  `LMK_ASSERT(a_rec_size_min, rw_q[RW_REC_SIZE] >= REC_SIZE_MIN, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(a_rdata_known, (read_i ? rdata_o : '0), clk_i, rst_ni)
+  `LMK_COVER(c_write_refused, write_i && write_refused, clk_i, rst_ni)
+  `LMK_COVER(c_sample_capture, read_i && addr_i == ADDR_SAMPLE_LO, clk_i, rst_ni)
+
+endmodule
