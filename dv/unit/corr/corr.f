@@ -1,0 +1,12 @@
++incdir+rtl/include
++incdir+dv/unit/corr
+rtl/pkg/lmk_pkg.sv
+rtl/pkg/lmk_ctx_pkg.sv
+rtl/corr/lmk_corr_pkg.sv
+rtl/corr/lmk_corr_table.sv
+rtl/corr/lmk_corr_step.sv
+rtl/corr/lmk_corr_lane.sv
+rtl/corr/lmk_corr_acc.sv
+rtl/corr/lmk_corr.sv
+dv/unit/corr/corr_tb_pkg.sv
+dv/unit/corr/tb.sv

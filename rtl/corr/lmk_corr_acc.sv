@@ -1,0 +1,98 @@
+// Totals and partials of the four slots of an engine.
+module lmk_corr_acc
+  import lmk_pkg::*;
+  import lmk_corr_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic         [PHASE_W-1:0] set_i,
+    input  logic                       clear_i,   // discard the set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  corr_acc_ev_t               ev_i,      // the dump itself is taken by the engine
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  corr_rot_t    [        1:0] rot_i,
+    output epl_t                       total_o,   // totals so far at the epoch sample
+    output epl_t                       partial_o  // partial at the epoch sample
+);
+
+  `include "lmk_assert.svh"
+
+  localparam int unsigned TERM_W = ROT_W + 1;
+
+  epl_t [NUM_PHASE-1:0] total_q;
+  epl_t [NUM_PHASE-1:0] total_d;
+  epl_t [NUM_PHASE-1:0] partial_q;
+  epl_t [NUM_PHASE-1:0] partial_d;
+  epl_t [          1:0] term;
+  epl_t                 base;
+  epl_t                 after_first;
+  epl_t                 middle;
+  epl_t                 snapshot;
+
+  function automatic logic signed [ACC_W-1:0] signed_term(input logic signed [ROT_W-1:0] value,
+                                                          input logic negate, input logic enable);
+    logic signed [TERM_W-1:0] wide;
+    wide = TERM_W'(value);
+    if (!enable) begin
+      return '0;
+    end
+    return negate ? ACC_W'(-wide) : ACC_W'(wide);
+  endfunction
+
+  // LANE TERMS
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      term[lane].e_i = signed_term(rot_i[lane].i, rot_i[lane].neg_e, ev_i.integrate[lane]);
+      term[lane].e_q = signed_term(rot_i[lane].q, rot_i[lane].neg_e, ev_i.integrate[lane]);
+      term[lane].p_i = signed_term(rot_i[lane].i, rot_i[lane].neg_p, ev_i.integrate[lane]);
+      term[lane].p_q = signed_term(rot_i[lane].q, rot_i[lane].neg_p, ev_i.integrate[lane]);
+      term[lane].l_i = signed_term(rot_i[lane].i, rot_i[lane].neg_l, ev_i.integrate[lane]);
+      term[lane].l_q = signed_term(rot_i[lane].q, rot_i[lane].neg_l, ev_i.integrate[lane]);
+    end
+  end
+
+  // ACCUMULATE
+  always_comb begin
+    base = (ev_i.valid && ev_i.restart && !ev_i.lane) ? '0 : total_q[set_i];
+    after_first.e_i = base.e_i + term[0].e_i;
+    after_first.e_q = base.e_q + term[0].e_q;
+    after_first.p_i = base.p_i + term[0].p_i;
+    after_first.p_q = base.p_q + term[0].p_q;
+    after_first.l_i = base.l_i + term[0].l_i;
+    after_first.l_q = base.l_q + term[0].l_q;
+    middle = (ev_i.valid && ev_i.restart && ev_i.lane) ? '0 : after_first;
+    snapshot = ev_i.lane ? after_first : total_q[set_i];
+
+    total_d = total_q;
+    partial_d = partial_q;
+    total_d[set_i].e_i = middle.e_i + term[1].e_i;
+    total_d[set_i].e_q = middle.e_q + term[1].e_q;
+    total_d[set_i].p_i = middle.p_i + term[1].p_i;
+    total_d[set_i].p_q = middle.p_q + term[1].p_q;
+    total_d[set_i].l_i = middle.l_i + term[1].l_i;
+    total_d[set_i].l_q = middle.l_q + term[1].l_q;
+    if (ev_i.valid && ev_i.take_partial) begin
+      partial_d[set_i] = snapshot;
+    end
+    if (clear_i) begin
+      total_d[set_i]   = '0;
+      partial_d[set_i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_q   <= '0;
+      partial_q <= '0;
+    end else begin
+      total_q   <= total_d;
+      partial_q <= partial_d;
+    end
+  end
+
+  assign total_o   = snapshot;
+  assign partial_o = (ev_i.valid && ev_i.take_partial) ? snapshot : partial_q[set_i];
+
+  `LMK_ASSERT(acc_clear_idle, clear_i |-> !(ev_i.valid || (|ev_i.integrate)), clk_i, rst_ni)
+
+endmodule

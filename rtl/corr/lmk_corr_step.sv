@@ -1,0 +1,210 @@
+// One sample of the per-sample rule: epoch test, counters, updates, taps and advance.
+module lmk_corr_step
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_corr_pkg::*;
+(
+    input  corr_nco_t    state_i,
+    input  corr_shadow_t shadow_i,
+    input  band_e        band_i,
+    input  logic         active_i,  // the sample belongs to a processed block
+    output corr_nco_t    mid_o,     // after the updates, before the advance
+    output corr_nco_t    state_o,
+    output corr_lane_t   lane_o
+);
+
+  `include "lmk_assert.svh"
+
+  logic [CHIP_W-1:0] len;
+  assign len = code_len(band_i);
+
+  corr_nco_t                s_epoch;
+  corr_nco_t                s_count;
+  corr_nco_t                s_mode;
+  corr_nco_t                s_rate;
+  corr_nco_t                s_adv;
+  logic                     epoch;
+  logic                     started_before;
+  logic                     dump_count;
+  logic                     take;
+  logic                     restart_count;
+  logic                     mode_hit;
+  logic                     rate_hit;
+  logic                     short_int;
+  logic signed [FRAC_W+1:0] code_sum;
+  logic        [  FRAC_W:0] adv_sum;
+  logic        [  MS_W-1:0] ms_current;
+  logic        [   TAP_W:0] offset;
+  logic        [   TAP_W:0] early_sum;
+
+  // EPOCH TEST
+  always_comb begin
+    s_epoch = state_i;
+    epoch   = active_i && state_i.ahead;
+    if (epoch) begin
+      s_epoch.ahead = 1'b0;
+      s_epoch.ms_in_bit = (state_i.ms_in_bit == MS_W'(MS_IN_BIT - 1)) ? '0 : state_i.ms_in_bit + 1'b1;
+    end
+  end
+
+  // DUMP AND PARTIAL COUNTERS
+  always_comb begin
+    s_count = s_epoch;
+    started_before = s_epoch.started;
+    dump_count = 1'b0;
+    take = 1'b0;
+    restart_count = 1'b0;
+    if (epoch) begin
+      if (s_epoch.started) begin
+        s_count.dump_cnt = s_epoch.dump_cnt - 1'b1;
+        if (s_epoch.part_cnt != '0) begin
+          s_count.part_cnt = s_epoch.part_cnt - 1'b1;
+          if (s_epoch.part_cnt == LEN_W'(1)) begin
+            take = 1'b1;
+            s_count.partial_valid = 1'b1;
+          end
+        end
+        if (s_epoch.dump_cnt == LEN_W'(1)) begin
+          dump_count = 1'b1;
+          restart_count = 1'b1;
+        end
+      end else begin
+        s_count.started = 1'b1;
+        restart_count   = 1'b1;
+      end
+      if (restart_count) begin
+        s_count.dump_cnt = s_epoch.int_len;
+        s_count.part_cnt = s_epoch.partial;
+      end
+    end
+  end
+
+  // MODE UPDATE
+  assign mode_hit  = epoch && s_count.mode_pend && (s_count.epoch == shadow_i.mode.target);
+  assign short_int = mode_hit && started_before && !dump_count;
+
+  always_comb begin
+    s_mode = s_count;
+    if (mode_hit) begin
+      s_mode.int_len = shadow_i.mode.int_len;
+      s_mode.spacing = shadow_i.mode.spacing;
+      s_mode.partial = shadow_i.mode.partial;
+      s_mode.wipe = shadow_i.mode.wipe;
+      s_mode.profile = shadow_i.mode.profile;
+      if (shadow_i.mode.align) begin
+        s_mode.ms_in_bit = shadow_i.mode.ms_in_bit;
+      end
+      s_mode.dump_cnt = shadow_i.mode.int_len;
+      s_mode.part_cnt = shadow_i.mode.partial;
+      s_mode.mode_applied = shadow_i.mode_req;
+      s_mode.mode_pend = 1'b0;
+    end
+    if (dump_count || short_int) begin
+      s_mode.first   = 1'b0;
+      s_mode.invalid = 1'b0;
+    end
+    if (restart_count || mode_hit) begin
+      s_mode.partial_valid = 1'b0;
+    end
+  end
+
+  // RATE UPDATE
+  assign rate_hit = epoch && s_mode.rate_pend && (s_mode.epoch == shadow_i.rate_b.target);
+  assign code_sum = $signed(
+      {2'b00, s_mode.code_frac}
+  ) + ($signed(
+      {{(FRAC_W + 2 - STEP_W) {shadow_i.rate_b.code_step[STEP_W-1]}}, shadow_i.rate_b.code_step}
+  ) <<< 17);
+
+  always_comb begin
+    s_rate = s_mode;
+    if (rate_hit) begin
+      s_rate.carr_rate = shadow_i.rate_a.carr_rate;
+      s_rate.code_rate = shadow_i.rate_a.code_rate;
+      s_rate.carr_phase = s_mode.carr_phase +
+          (PHASE64_W'($signed(shadow_i.rate_b.carr_step)) << 16);
+      s_rate.code_frac = code_sum[FRAC_W-1:0];
+      if (code_sum[FRAC_W+1]) begin
+        s_rate.wpos = s_mode.wpos - 1'b1;
+        if (s_mode.chip == '0) begin
+          s_rate.chip   = len - 1'b1;
+          s_rate.epoch  = s_mode.epoch - 1'b1;
+          s_rate.ahead  = 1'b0;
+          s_rate.behind = !s_mode.ahead;
+        end else begin
+          s_rate.chip = s_mode.chip - 1'b1;
+        end
+      end else if (code_sum[FRAC_W]) begin
+        s_rate.wpos = s_mode.wpos + 1'b1;
+        if (s_mode.chip == len - 1'b1) begin
+          s_rate.chip   = '0;
+          s_rate.epoch  = s_mode.epoch + 1'b1;
+          s_rate.behind = 1'b0;
+          s_rate.ahead  = !s_mode.behind;
+        end else begin
+          s_rate.chip = s_mode.chip + 1'b1;
+        end
+      end
+      s_rate.rate_applied = shadow_i.rate_req;
+      s_rate.rate_pend = 1'b0;
+    end
+  end
+
+  assign mid_o = s_rate;
+
+  // TAPS AND CARRIER INDEX
+  assign ms_current = !s_rate.behind ? s_rate.ms_in_bit
+                    : (s_rate.ms_in_bit == '0) ? MS_W'(MS_IN_BIT - 1) : s_rate.ms_in_bit - 1'b1;
+  assign offset = (s_rate.spacing == '0) ? (TAP_W + 1)'(8) : (TAP_W + 1)'(s_rate.spacing);
+  assign early_sum = (TAP_W + 1)'(s_rate.code_frac[FRAC_W-1-:3]) + offset;
+
+  always_comb begin
+    lane_o = '0;
+    lane_o.epoch = epoch;
+    lane_o.dump = dump_count || short_int;
+    lane_o.short_int = short_int;
+    lane_o.restart = restart_count || mode_hit;
+    lane_o.take_partial = take;
+    lane_o.integrate = active_i && s_rate.started;
+    lane_o.negate = (band_i == BAND_GLO) && s_rate.wipe && (ms_current >= MS_W'(10));
+    lane_o.carr_index = s_rate.carr_phase[FRAC_W-1-:CARR_INDEX_W];
+    lane_o.tap_p = s_rate.wpos[TAP_W-1:0];
+    lane_o.tap_e = s_rate.wpos[TAP_W-1:0] + TAP_W'(early_sum[TAP_W-1]);
+    lane_o.tap_l = s_rate.wpos[TAP_W-1:0]
+                 - TAP_W'((TAP_W + 1)'(s_rate.code_frac[FRAC_W-1-:3]) < offset);
+    lane_o.rate_hit = rate_hit;
+    lane_o.mode_hit = mode_hit;
+    lane_o.epoch_raised = s_count.epoch;
+    lane_o.flags.first = s_count.first;
+    lane_o.flags.invalid = s_count.invalid;
+    lane_o.flags.short_int = short_int;
+    lane_o.flags.partial_valid = s_count.partial_valid;
+    lane_o.int_len = s_count.int_len;
+    lane_o.profile = s_count.profile;
+  end
+
+  // ADVANCE
+  assign adv_sum = {1'b0, s_rate.code_frac} + {1'b0, s_rate.code_rate};
+
+  always_comb begin
+    s_adv = s_rate;
+    if (active_i) begin
+      s_adv.carr_phase = s_rate.carr_phase + PHASE64_W'($signed(s_rate.carr_rate));
+      s_adv.code_frac  = adv_sum[FRAC_W-1:0];
+      if (adv_sum[FRAC_W]) begin
+        s_adv.wpos = s_rate.wpos + 1'b1;
+        if (s_rate.chip == len - 1'b1) begin
+          s_adv.chip   = '0;
+          s_adv.epoch  = s_rate.epoch + 1'b1;
+          s_adv.behind = 1'b0;
+          s_adv.ahead  = !s_rate.behind;
+        end else begin
+          s_adv.chip = s_rate.chip + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign state_o = s_adv;
+
+endmodule
