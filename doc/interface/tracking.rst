@@ -84,6 +84,9 @@ Per-sample rule
 
 The slot state is the carrier phase (cycles and a 32-bit fraction, handled as one 64-bit number), the signed carrier rate, the code phase (epoch count, chip and 32-bit fraction, handled as one unwrapped number), the code rate, the last epoch raised and the counters in CTRL.
 The last epoch raised is the epoch count plus behind.
+When the last sample of a block carries the code phase into the next epoch, that epoch is raised on the first sample of the next block.
+The engine keeps this pending epoch in a per-slot bit of its own, beside the accumulators, because the CTRL word has no room for it.
+A host read of the CODE and CTRL words between the two blocks shows the new epoch count with behind clear.
 Samples 0 to 63 of a block are taken in order.
 For each sample the engine does the following.
 
