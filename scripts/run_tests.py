@@ -15,6 +15,12 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-j", "2", "--x-assign", "unique", "--x-initial", "unique",
 ]
+UNIT_BENCHES = {
+    "unit_corr": ("dv/unit/corr/corr.f", "tb"),
+    "unit_arb": ("dv/unit/corr/arb.f", "arb_tb"),
+    "unit_sched": ("dv/unit/sched/sched.f", "tb_sched"),
+    "unit_dfe": ("dv/unit/dfe/dfe.f", "tb_dfe"),
+}
 FAIL_PATTERNS = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|\bFATAL\b)", re.IGNORECASE)
 
 
@@ -105,15 +111,13 @@ def main():
     for name, seed, timeout in entries:
         log = os.path.join(BUILD, f"{name}.log")
         ok = False
-        if name.startswith("unit_"):
-            unit = name[len("unit_"):]
-            key = "unit_" + unit
-            if key not in built:
-                built[key] = verilate(key, [os.path.join("dv", "unit", unit, unit + ".f")], "tb_" + unit,
-                                      coverage=args.coverage)
-            good, binary, blog = built[key]
+        if name in UNIT_BENCHES:
+            flist, top = UNIT_BENCHES[name]
+            if name not in built:
+                built[name] = verilate(name, [flist], top, coverage=args.coverage)
+            good, binary, blog = built[name]
             if good:
-                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}"], log, timeout)
+                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+seed={seed}"], log, timeout)
                 ok = code == 0 and check_log(log, name, False)
             else:
                 log = blog

@@ -7,8 +7,7 @@ cd "$root"
 
 # BUILD
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-    --top-module tb --Mdir "$out/obj" -o sim +incdir+rtl/include \
-    rtl/pkg/lmk_pkg.sv rtl/cgen/lmk_cgen_jump_pkg.sv rtl/cgen/lmk_cgen.sv dv/unit/cgen/tb_cgen.sv \
+    --top-module tb_cgen --Mdir "$out/obj" -o sim -f dv/unit/cgen/cgen.f \
     > "$out/build.log" 2>&1; then
   tail -20 "$out/build.log"
   echo "BUILD FAILED"

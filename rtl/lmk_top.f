@@ -1,0 +1,43 @@
++incdir+rtl/include
+rtl/pkg/lmk_pkg.sv
+rtl/pkg/lmk_ctx_pkg.sv
+rtl/pkg/lmk_rec_pkg.sv
+rtl/pkg/lmk_cfg_pkg.sv
+rtl/pkg/lmk_reg_pkg.sv
+rtl/common/lmk_sync.sv
+rtl/common/lmk_rst_sync.sv
+rtl/common/lmk_ram_sp.sv
+rtl/common/lmk_ram_tp.sv
+rtl/cgen/lmk_cgen_jump_pkg.sv
+rtl/corr/lmk_corr_pkg.sv
+rtl/sched/lmk_sched_pkg.sv
+rtl/dfe/lmk_dfe.sv
+rtl/dfe/lmk_dfe_agc.sv
+rtl/dfe/lmk_dfe_fir.sv
+rtl/dfe/lmk_dfe_mixer.sv
+rtl/dfe/lmk_dfe_ring.sv
+rtl/cgen/lmk_cgen.sv
+rtl/sched/lmk_sched.sv
+rtl/sched/lmk_sched_bank.sv
+rtl/sched/lmk_sched_host.sv
+rtl/sched/lmk_sched_life.sv
+rtl/sched/lmk_sched_scrub.sv
+rtl/sched/lmk_sched_seq.sv
+rtl/sched/lmk_secded_dec.sv
+rtl/sched/lmk_secded_enc.sv
+rtl/corr/lmk_corr.sv
+rtl/corr/lmk_corr_acc.sv
+rtl/corr/lmk_corr_lane.sv
+rtl/corr/lmk_corr_step.sv
+rtl/corr/lmk_corr_table.sv
+rtl/corr/lmk_dump_arb.sv
+rtl/corr/lmk_latch_arb.sv
+rtl/tbase/lmk_tbase.sv
+rtl/tbase/lmk_tbase_event.sv
+rtl/rec/lmk_rec.sv
+rtl/rec/lmk_rec_intake.sv
+rtl/rec/lmk_rec_writer.sv
+rtl/csr/lmk_csr.sv
+rtl/csr/lmk_csr_irq.sv
+rtl/csr/lmk_csr_regs.sv
+rtl/top/lmk_top.sv
