@@ -1,5 +1,5 @@
 // Smoke testbench of the code generator that prints every window for the external code check.
-module tb;
+module tb_cgen;
   import lmk_pkg::*;
 
   localparam int unsigned LATENCY = 5;

@@ -1,12 +1,15 @@
-// Smoke testbench of the front end that logs inputs and outputs for the model in dfe_check.py.
-module tb;
+module tb_dfe;
   import lmk_pkg::*;
   import lmk_cfg_pkg::*;
+  import dfe_tb_pkg::*;
 
   localparam int unsigned CYCLES = 24000;
   localparam int unsigned ERROR_CYCLE = 3001;
   localparam int unsigned BURST_START = 8000;
   localparam int unsigned BURST_END = 8200;
+  localparam int MIN_BLOCKS = 20;
+  localparam int MIN_PAIRS = MIN_BLOCKS * PAIRS_PER_BLOCK;
+  localparam int MIN_WINDOWS = 10;
 
   logic                      clk;
   logic                      rst_n;
@@ -49,12 +52,12 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  dfe_model model;
   int cycle;
   int errors;
   int offset_i;
   int offset_q;
   int spread;
-  bit manual_seen;
   bit irregular;
 
   function automatic logic signed [FE_W-1:0] draw(int offset);
@@ -66,15 +69,6 @@ module tb;
     if (value > 7) value = 7;
     if (value < -8) value = -8;
     return FE_W'(value);
-  endfunction
-
-  function automatic void show_bus(string name, ring_bus_t bus);
-    iq_t lane0;
-    iq_t lane1;
-    lane0 = bus.sample[0];
-    lane1 = bus.sample[1];
-    $display("BUS %s %0d %0d %0d %0d %0d %0d %0d", name, cycle, bus.block, bus.pair, int'(lane0.i),
-             int'(lane0.q), int'(lane1.i), int'(lane1.q));
   endfunction
 
   // SCHEDULER STAND-IN
@@ -111,7 +105,7 @@ module tb;
     end
   end
 
-  // STIMULUS AND LOG
+  // STIMULUS
   // Irregular runs drop one strobe in eight and hold the strobe high for a burst.
   always @(posedge clk) begin
     automatic logic next_strobe;
@@ -133,36 +127,16 @@ module tb;
     end
   end
 
+  // CHECKS
+  // Outputs are sampled at the falling edge, half a cycle after the registers changed.
   always @(negedge clk) begin
     if (rst_n) begin
-      if (strobe) $display("IN %0d %0d %0d", cycle, sample.i, sample.q);
-      if (gps_done) $display("DONE GPS %0d %0d", cycle, gps_newest);
-      if (glo_done) $display("DONE GLO %0d %0d", cycle, glo_newest);
-      if (gps_bus.valid) begin
-        show_bus("GPS", gps_bus);
-      end
-      if (glo_bus.valid) begin
-        show_bus("GLO", glo_bus);
-      end
-      if (time_now.round_start) $display("ROUND %0d", cycle);
-      if (cfg.agc_manual && !manual_seen) $display("MANUAL %0d", cycle);
-      manual_seen = cfg.agc_manual;
-      if (!gps_bus.valid && gps_bus != '0) begin
-        $error("GPS bus not zero while invalid");
-        errors++;
-      end
-      if (gain != status.gain) begin
-        $error("status gain differs from gain_o");
-        errors++;
-      end
-      if (cycle == 1 || status.gain != $past(
-              status.gain
-          ) || status.hist != $past(
-              status.hist
-          )) begin
-        $display("AGC %0d %0d %0d %0d %0d %0d", cycle, status.gain, status.hist[0], status.hist[1],
-                 status.hist[2], status.hist[3]);
-      end
+      if (strobe) model.add_input(cycle, sample, cfg);
+      model.check_done(cycle, GPS, gps_done, gps_newest);
+      model.check_done(cycle, GLO, glo_done, glo_newest);
+      model.check_bus(cycle, GPS, time_now, gps_bus);
+      model.check_bus(cycle, GLO, time_now, glo_bus);
+      model.check_agc(cycle, status, gain, cfg);
 
       // Strobe error: set the cycle after the mismatch, held, cleared after the clear cycle.
       if (cycle == ERROR_CYCLE && status.strobe_error) begin
@@ -185,7 +159,6 @@ module tb;
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
-    manual_seen = 1'b0;
     strobe = 1'b0;
     valid = 1'b0;
     enable = 1'b1;
@@ -194,13 +167,13 @@ module tb;
     offset_i = $signed($urandom_range(4)) - 2;
     offset_q = $signed($urandom_range(4)) - 2;
     spread = 1 + $urandom_range(3);
-    irregular = $urandom_range(1);
+    irregular = 1'($urandom_range(1));
     cfg = '0;
     cfg.dc_shift = 4'($urandom_range(6));
     cfg.gps_fcw = $urandom();
     cfg.glo_fcw = $urandom();
-    cfg.gps_shift = 4'(5 + $urandom_range(4));
-    cfg.glo_shift = 4'(5 + $urandom_range(4));
+    cfg.gps_shift = 4'(10 + $urandom_range(4));
+    cfg.glo_shift = 4'(10 + $urandom_range(4));
     cfg.agc_manual = 1'b0;
     cfg.gain_manual = 6'($urandom_range(63));
     cfg.gain_min = 6'($urandom_range(10));
@@ -208,17 +181,44 @@ module tb;
     cfg.agc_window = 4'($urandom_range(1));
     cfg.agc_target = HIST_W'($urandom_range(200));
     cfg.agc_deadband = HIST_W'($urandom_range(30));
-    $display("MODE %0d", irregular);
-    $display("CFG %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cfg.dc_shift, cfg.gps_fcw,
-             cfg.glo_fcw, cfg.gps_shift, cfg.glo_shift, cfg.gain_min, cfg.gain_max, cfg.agc_window,
-             cfg.agc_target, cfg.agc_deadband, cfg.gain_manual, CYCLES / 2);
+    $display("tb_dfe: irregular %0d, dc_shift %0d, fcw %h %h, shifts %0d %0d, window %0d",
+             irregular, cfg.dc_shift, cfg.gps_fcw, cfg.glo_fcw, cfg.gps_shift, cfg.glo_shift,
+             cfg.agc_window);
+    model = new();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (CYCLES / 2) @(posedge clk);
-    cfg.agc_manual = 1'b1;
+    cfg.agc_manual <= 1'b1;
     repeat (CYCLES / 2) @(posedge clk);
-    $display("tb_dfe: %0d errors", errors);
-    if (errors != 0) $error("tb_dfe failed");
+
+    // A run that saw too little counts as failed.
+    if (model.inputs < CYCLES / 4) begin
+      $error("only %0d input samples", model.inputs);
+      errors++;
+    end
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (model.dones_seen[b] < MIN_BLOCKS || model.pairs_checked[b] < MIN_PAIRS) begin
+        $error("%s: only %0d blocks and %0d replayed pairs", model.band_name[b],
+               model.dones_seen[b], model.pairs_checked[b]);
+        errors++;
+      end
+    end
+    if (model.windows < MIN_WINDOWS) begin
+      $error("only %0d AGC windows", model.windows);
+      errors++;
+    end
+
+    errors += model.errors;
+    $display("tb_dfe: %0d inputs, %0d and %0d blocks, %0d and %0d pairs, %0d windows, %0d errors",
+             model.inputs, model.dones_seen[GPS], model.dones_seen[GLO], model.pairs_checked[GPS],
+             model.pairs_checked[GLO], model.windows, errors);
+    $display("tb_dfe: %0d of %0d GPS and %0d of %0d GLONASS samples saturated", model.clipped[GPS],
+             model.band_samples[GPS].size(), model.clipped[GLO], model.band_samples[GLO].size());
+    if (errors == 0) begin
+      $display("TEST PASSED: unit_dfe");
+    end else begin
+      $error("TEST FAILED: unit_dfe");
+    end
     $finish;
   end
 
