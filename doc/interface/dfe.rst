@@ -85,11 +85,13 @@ DC removal
 Each rail has a 22-bit signed accumulator ``acc``, reset to 0.
 With the input x (4 bits) and s = cfg_i.dc_shift, on each strobe:
 
-* if s is 0, y = x and acc is set to 0
+* if s is 0, or differs from the s used on the previous strobe, y = x and acc is set to 0
 * otherwise e = acc >>> s (arithmetic shift, so rounding toward minus infinity), y = x - e and acc becomes acc + y
 
+The s of the previous strobe is 0 after reset.
 The output y is 6 bits signed and lies in [-16, 16].
-dc_shift, like the frequency words below, is read in the cycle after the strobe, and a change takes effect with the accumulator as it stands.
+dc_shift, like the frequency words below, is read in the cycle after the strobe.
+A change of dc_shift restarts the estimate, because the old accumulator shifted by the new amount could lie far outside the sample range.
 
 Mixers
 ~~~~~~

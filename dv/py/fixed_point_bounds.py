@@ -343,13 +343,24 @@ def width_checks(rng):
            f"max |y| {worst_y} (stated 16, {DC_OUT_W}-bit limit {limit}), "
            f"max |acc| {worst_acc} ({DC_ACC_W}-bit limit {2**(DC_ACC_W - 1)})")
 
-    settled = np.full(200000, 7)
-    acc = 0
-    for sample in settled.tolist():
-        acc += sample - (acc >> 15)
-    first_y = 7 - (acc >> 1)
-    record("DC removal output width after a shift change from 15 to 1", abs(first_y) <= 16,
-           f"first y {first_y} with the accumulator at {acc}")
+    # A shift change restarts the estimate: y = x and acc = 0 on the first strobe with the new shift.
+    worst_after = 0
+    for first, second in ((15, 1), (1, 15), (4, 9), (12, 2)):
+        acc = 0
+        previous = 0
+        samples = [7] * 200000 + [-8, 7] * 5000
+        shifts = [first] * 200000 + [second] * 10000
+        for sample, shift in zip(samples, shifts):
+            if shift == 0 or shift != previous:
+                y = sample
+                acc = 0
+            else:
+                y = sample - (acc >> shift)
+                acc += y
+            previous = shift
+            worst_after = max(worst_after, abs(y))
+    record("DC removal output width across shift changes", worst_after <= 16,
+           f"max |y| {worst_after} over changes 15 to 1, 1 to 15, 4 to 9 and 12 to 2")
 
     y = np.arange(-16, 17)
     yi, yq, k = np.meshgrid(y, y, np.arange(64), indexing="ij")

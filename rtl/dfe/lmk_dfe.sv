@@ -76,9 +76,16 @@ module lmk_dfe
   assign raw[0] = sample_q.i;
   assign raw[1] = sample_q.q;
 
+  // A new shift restarts the estimate, because the old accumulator scaled by the new shift can
+  // lie far outside the sample range.
+  logic [3:0] dc_shift_q;
+  logic       dc_restart;
+
+  assign dc_restart = (cfg_i.dc_shift == '0) || (cfg_i.dc_shift != dc_shift_q);
+
   always_comb begin
     for (int r = 0; r < 2; r++) begin
-      if (cfg_i.dc_shift == '0) begin
+      if (dc_restart) begin
         clean[r]    = CLEAN_W'(raw[r]);
         dc_acc_d[r] = '0;
       end else begin
@@ -92,9 +99,11 @@ module lmk_dfe
     if (!rst_ni) begin
       dc_acc_q[0] <= '0;
       dc_acc_q[1] <= '0;
+      dc_shift_q  <= '0;
     end else if (strobe_q) begin
       dc_acc_q[0] <= dc_acc_d[0];
       dc_acc_q[1] <= dc_acc_d[1];
+      dc_shift_q  <= cfg_i.dc_shift;
     end
   end
 

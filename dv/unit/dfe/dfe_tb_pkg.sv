@@ -33,6 +33,7 @@ package dfe_tb_pkg;
     int cos_table[64];
     int sin_table[64];
     int dc_acc[2];
+    int dc_shift_prev;
     bit [31:0] phase[NUM_BANDS];
     int mixed_i[NUM_BANDS][$];
     int mixed_q[NUM_BANDS][$];
@@ -64,6 +65,7 @@ package dfe_tb_pkg;
       gain = 0;
       step_cycle = -1;
       windows = 0;
+      dc_shift_prev = 0;
       for (int r = 0; r < 2; r++) begin
         dc_acc[r] = 0;
       end
@@ -138,7 +140,7 @@ package dfe_tb_pkg;
       inputs++;
 
       for (int r = 0; r < 2; r++) begin
-        if (cfg.dc_shift == 0) begin
+        if (cfg.dc_shift == 0 || int'(cfg.dc_shift) != dc_shift_prev) begin
           clean[r]  = raw[r];
           dc_acc[r] = 0;
         end else begin
@@ -149,6 +151,7 @@ package dfe_tb_pkg;
           fail($sformatf("DC-free sample %0d outside [-16, 16] at input %0d", clean[r], m));
         end
       end
+      dc_shift_prev = int'(cfg.dc_shift);
 
       for (int b = 0; b < NUM_BANDS; b++) begin
         int k;

@@ -1,0 +1,1039 @@
+class lmk_strobe_log extends lmk_fe_listener;
+  longint unsigned last_cycle;
+  longint unsigned last_index;
+  bit              seen;
+
+  virtual function void on_strobe(longint unsigned cycle, longint unsigned index, bit [3:0] valid,
+                                  bit [3:0] i[4], bit [3:0] q[4]);
+    last_cycle = cycle;
+    last_index = index;
+    seen = 1'b1;
+  endfunction
+
+  // Cycle time of a cycle at the nominal strobe rate
+  function longint unsigned cycle_time(longint unsigned cycle);
+    return 2 * last_index + (cycle - last_cycle);
+  endfunction
+
+  // Input sample counter N in a cycle
+  function longint unsigned sample_count(longint unsigned cycle);
+    longint unsigned t = cycle_time(cycle);
+    return (t + 1) / 2;
+  endfunction
+endclass
+
+class lmk_reg_entry;
+  bit [15:0] addr;
+  string     name;
+  string     access;   // RO, RW, W1C
+  bit [31:0] reset;
+  bit [31:0] mask;     // RW bits, or W1C bits
+  bit        check;    // reset value is fixed
+  bit [31:0] minimum;  // RW value below this answers SLVERR
+
+  function new(bit [15:0] addr, string name, string access, bit [31:0] reset, bit [31:0] mask,
+               bit check = 1'b1, bit [31:0] minimum = 0);
+    this.addr = addr;
+    this.name = name;
+    this.access = access;
+    this.reset = reset;
+    this.mask = mask;
+    this.check = check;
+    this.minimum = minimum;
+  endfunction
+endclass
+
+class lmk_sys_tests;
+
+  static task run(input string name, input lmk_env env, output bit found);
+    found = 1'b1;
+    case (name)
+      "sys_reg_reset": sys_reg_reset(env);
+      "sys_reg_rw_random": sys_reg_rw_random(env);
+      "sys_init_first_access": sys_init_first_access(env);
+      "sys_ring_full": sys_ring_full(env);
+      "sys_axi_error": sys_axi_error(env);
+      "sys_axi_backpressure": sys_axi_backpressure(env);
+      "sys_pps": sys_pps(env);
+      "sys_tic": sys_tic(env);
+      "sys_events": sys_events(env);
+      "sys_irq_coalesce": sys_irq_coalesce(env);
+      "sys_strobe_mismatch": sys_strobe_mismatch(env);
+      "sys_random_start": sys_random_start(env);
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // HELPERS
+  static function void add(ref lmk_reg_entry regs[$], input bit [15:0] addr, input string name,
+                           input string access, input bit [31:0] reset, input bit [31:0] mask,
+                           input bit check = 1'b1, input bit [31:0] minimum = 0);
+    lmk_reg_entry entry = new(addr, name, access, reset, mask, check, minimum);
+    regs.push_back(entry);
+  endfunction
+
+  static function void register_table(ref lmk_reg_entry regs[$]);
+    bit [15:0] dfe;
+    add(regs, R_ID, "ID", "RO", 32'h4C4D4B31, 0);
+    add(regs, R_VERSION, "VERSION", "RO", 32'h00010000, 0);
+    add(regs, R_FE_CTRL, "FE_CTRL", "RW", 0, 32'h3F);
+    add(regs, R_STATUS, "STATUS", "RO", 32'h5, 0);
+    add(regs, R_IRQ_STATUS, "IRQ_STATUS", "W1C", 0, 32'h7F7F);
+    add(regs, R_IRQ_ENABLE, "IRQ_ENABLE", "RW", 0, 32'h7F7F);
+    add(regs, R_IRQ_LINES, "IRQ_LINES", "RO", 0, 0);
+    add(regs, R_STROBE_ERR, "STROBE_ERR", "W1C", 0, 32'hF);
+    add(regs, R_CTX_CORRECTED, "CTX_CORRECTED", "RO", 0, 0);
+    add(regs, R_CTX_UNCORRECTED, "CTX_UNCORRECTED", "RO", 0, 0);
+    add(regs, R_LATE_UPDATES, "LATE_UPDATES", "RO", 0, 0);
+    add(regs, R_RING_OVERRUNS, "RING_OVERRUNS", "RO", 0, 0);
+    for (int a = 0; a < 4; a++) begin
+      dfe = 16'(32'(R_DFE_BASE) + 32'(R_DFE_STRIDE) * a);
+      add(regs, dfe + 16'h00, $sformatf("DC_CTRL%0d", a), "RW", 0, 32'hF);
+      add(regs, dfe + 16'h04, $sformatf("GPS_FCW%0d", a), "RW", 0, '1);
+      add(regs, dfe + 16'h08, $sformatf("GLO_FCW%0d", a), "RW", 0, '1);
+      add(regs, dfe + 16'h0C, $sformatf("REQ_SHIFT%0d", a), "RW", 0, 32'hFF);
+      add(regs, dfe + 16'h10, $sformatf("AGC_CTRL%0d", a), "RW", 32'h00082001, 32'h000F3F01);
+      add(regs, dfe + 16'h14, $sformatf("AGC_LIMITS%0d", a), "RW", 32'h3F00, 32'h3F3F);
+      add(regs, dfe + 16'h18, $sformatf("AGC_TARGET%0d", a), "RW", 0, 32'h3FFFF);
+      add(regs, dfe + 16'h1C, $sformatf("AGC_DEADBAND%0d", a), "RW", 0, 32'h3FFFF);
+      for (int h = 0; h < 4; h++)
+        add(regs, dfe + 16'h20 + 16'(4 * h), $sformatf("HIST%0d_%0d", h, a), "RO", 0, 0);
+      add(regs, dfe + 16'h30, $sformatf("GAIN%0d", a), "RO", 32, 0);
+    end
+    add(regs, R_GPS_BLOCK, "GPS_BLOCK", "RO", 0, 0, 1'b0);
+    add(regs, R_GLO_BLOCK, "GLO_BLOCK", "RO", 0, 0, 1'b0);
+    add(regs, R_SCRUB_CTRL, "SCRUB_CTRL", "RW", 32'h01000001, 32'hFFFF0001);
+    add(regs, R_RATE_CARR, "RATE_CARR", "RW", 0, '1);
+    add(regs, R_RATE_CODE, "RATE_CODE", "RW", 0, '1);
+    add(regs, R_RATE_STEPS, "RATE_STEPS", "RW", 0, '1);
+    add(regs, R_RATE_TARGET, "RATE_TARGET", "RW", 0, '1);
+    add(regs, R_MODE_FIELDS, "MODE_FIELDS", "RW", 0, 32'h7FFFFF);
+    add(regs, R_MODE_TARGET, "MODE_TARGET", "RW", 0, '1);
+    add(regs, R_SAMPLE_LO, "SAMPLE_LO", "RO", 0, 0, 1'b0);
+    add(regs, R_SAMPLE_HI, "SAMPLE_HI", "RO", 0, 0);
+    add(regs, R_TIC_CTRL, "TIC_CTRL", "RW", 0, 32'h1);
+    add(regs, R_TIC_PERIOD, "TIC_PERIOD", "RW", 40000, 32'hFFFFFFFC, 1'b1, 40000);
+    add(regs, R_TIC_FIRST_LO, "TIC_FIRST_LO", "RW", 0, 32'hFFFFFFFC);
+    add(regs, R_TIC_FIRST_HI, "TIC_FIRST_HI", "RW", 0, '1);
+    add(regs, R_TIC_NUMBER, "TIC_NUMBER", "RO", 0, 0);
+    add(regs, R_TIC_SKIPPED, "TIC_SKIPPED", "RO", 0, 0);
+    add(regs, R_PPS_CTRL, "PPS_CTRL", "RW", 0, 32'h1);
+    add(regs, R_PPS_TIME_LO, "PPS_TIME_LO", "RW", 0, '1);
+    add(regs, R_PPS_TIME_HI, "PPS_TIME_HI", "RW", 0, '1);
+    add(regs, R_PPS_WIDTH, "PPS_WIDTH", "RW", 8000000, '1);
+    add(regs, R_PPS_PERIOD_LO, "PPS_PERIOD_LO", "RW", 80000000, '1);
+    add(regs, R_PPS_PERIOD_HI, "PPS_PERIOD_HI", "RW", 0, '1);
+    add(regs, R_EVENT_CTRL, "EVENT_CTRL", "RW", 32'h50, 32'hF3);
+    add(regs, R_EVENT0_MISSED, "EVENT0_MISSED", "RO", 0, 0);
+    add(regs, R_EVENT1_MISSED, "EVENT1_MISSED", "RO", 0, 0);
+    add(regs, R_REC_CTRL, "REC_CTRL", "RW", 0, 32'h1);
+    add(regs, R_REC_BASE, "REC_BASE", "RW", 0, 32'hFFFFFFC0);
+    add(regs, R_REC_SIZE, "REC_SIZE", "RW", 64, 32'hFFFF, 1'b1, 2);
+    add(regs, R_REC_RD_INDEX, "REC_RD_INDEX", "RW", 0, 32'hFFFF);
+    add(regs, R_REC_WR_INDEX, "REC_WR_INDEX", "RO", 0, 0);
+    add(regs, R_REC_STATUS, "REC_STATUS", "RO", 32'h2, 0);
+    add(regs, R_REC_COAL_COUNT, "REC_COAL_COUNT", "RW", 1, 32'hFFFF);
+    add(regs, R_REC_COAL_TIMEOUT, "REC_COAL_TIMEOUT", "RW", 0, '1);
+    add(regs, R_REC_NEXT_SEQ, "REC_NEXT_SEQ", "RO", 0, 0);
+    for (int t = 0; t < 8; t++)
+      add(regs, R_REC_DROPS + 16'(4 * t), $sformatf("REC_DROPS%0d", t), "RO", 0, 0);
+  endfunction
+
+  static function bit mapped(bit [15:0] addr);
+    lmk_reg_entry regs[$];
+    if (addr >= 16'h1000 && addr < 16'h2800) return (addr & 16'h7F) <= 16'h48;
+    register_table(regs);
+    foreach (regs[k]) if (regs[k].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  static task expect_read(lmk_env env, bit [15:0] addr, bit [31:0] value, string what);
+    bit [31:0] data;
+    bit [1:0] resp;
+    env.axil.read(addr, data, resp);
+    lmk_check(resp == RESP_OKAY && data == value,
+              $sformatf("%s: read %h gave %h resp %0d, expected %h", what, addr, data, resp, value));
+  endtask
+
+  static task expect_write(lmk_env env, bit [15:0] addr, bit [31:0] value, bit [1:0] want,
+                           string what, bit [3:0] strb = 4'hF);
+    bit [1:0] resp;
+    env.axil.write(addr, value, resp, strb);
+    lmk_check(resp == want, $sformatf("%s: write %h = %h strobes %h answered %0d, expected %0d",
+                                      what, addr, value, strb, resp, want));
+  endtask
+
+  static task bring_up(lmk_env env, lmk_strobe_log log = null);
+    if (log != null) env.fe.add_listener(log);
+    env.reset(8);
+    env.wait_init();
+  endtask
+
+  static function void report(lmk_env env, string name, longint unsigned start);
+    $display("%s: simulated %0d cycles (%0.3f ms)", name, env.cycle() - start,
+             real'(env.cycle() - start) * 12.5e-6);
+  endfunction
+
+  // Drive an event pin level; the pin changes in the next cycle
+  static task event_level(lmk_env env, int input_index, bit level);
+    @(posedge env.tb.clk);
+    env.tb.events[input_index] <= level;
+  endtask
+
+  static function void check_order(lmk_record recs[$], string what);
+    for (int k = 1; k < recs.size(); k++)
+      lmk_check(recs[k].seq > recs[k-1].seq,
+                $sformatf("%s: record %0d seq %0d after seq %0d", what, k, recs[k].seq, recs[k-1].seq));
+  endfunction
+
+  // REGISTER TESTS
+  static task sys_reg_reset(lmk_env env);
+    lmk_reg_entry regs[$];
+    longint unsigned start;
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [15:0] holes[$];
+
+    env.max_cycles = 400_000;
+    bring_up(env);
+    start = env.cycle();
+    register_table(regs);
+
+    // Reset values
+    foreach (regs[k]) begin
+      env.axil.read(regs[k].addr, data, resp);
+      lmk_check(resp == RESP_OKAY, $sformatf("%s: read answered %0d", regs[k].name, resp));
+      if (regs[k].check)
+        lmk_check(data == regs[k].reset, $sformatf("%s: reset value %h, expected %h", regs[k].name,
+                                                   data, regs[k].reset));
+    end
+    for (int a = 0; a < 4; a++)
+      lmk_check(env.tb.fe_gain[a] == 6'd32, $sformatf("fe_gain_o[%0d] is %0d after reset, expected 32",
+                                                      a, env.tb.fe_gain[a]));
+    lmk_check(env.tb.irq == 4'h0, $sformatf("irq_o %b after reset", env.tb.irq));
+    lmk_check(env.tb.pps == 1'b0, "pps_o high after reset");
+
+    // RO writes answer SLVERR and change nothing
+    foreach (regs[k]) begin
+      if (regs[k].access != "RO" || !regs[k].check) continue;
+      expect_write(env, regs[k].addr, ~regs[k].reset, RESP_SLVERR, regs[k].name);
+      expect_read(env, regs[k].addr, regs[k].reset, {regs[k].name, " after RO write"});
+    end
+
+    // W1C of a clear register stays clear, RW takes its mask
+    foreach (regs[k]) begin
+      if (regs[k].access == "W1C") begin
+        expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
+        expect_read(env, regs[k].addr, 0, {regs[k].name, " after W1C of ones"});
+      end
+      if (regs[k].access == "RW") begin
+        expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
+        expect_read(env, regs[k].addr, regs[k].mask, {regs[k].name, " after writing ones"});
+        expect_write(env, regs[k].addr, regs[k].reset, RESP_OKAY, regs[k].name);
+      end
+    end
+
+    // WO bits read 0
+    expect_read(env, R_TIC_CTRL, 0, "TIC_CTRL request bit");
+    expect_read(env, R_REC_CTRL, 0, "REC_CTRL restart bit");
+    for (int s = 0; s < 48; s += 47) expect_read(env, env.host.slot_addr(s, 32'h40), 0, "slot CTRL");
+
+    // Slot windows after initialization
+    for (int s = 0; s < 48; s++) begin
+      for (int w = 0; w < 8; w++) begin
+        bit [63:0] value;
+        env.host.read_word(s, w, value);
+        lmk_check(env.host.last_resp == RESP_OKAY && value == 0,
+                  $sformatf("slot %0d word %0d reads %h resp %0d after init", s, w, value,
+                            env.host.last_resp));
+      end
+      expect_read(env, env.host.slot_addr(s, 32'h44), 0, $sformatf("slot %0d STATUS", s));
+      expect_read(env, env.host.slot_addr(s, 32'h48), 0, $sformatf("slot %0d FLAGS", s));
+    end
+    for (int w = 5; w < 8; w++)
+      expect_write(env, env.host.slot_addr(3, 8 * w), 32'h1234, RESP_SLVERR, "shadow word write");
+    expect_write(env, env.host.slot_addr(3, 32'h40), 32'h0, RESP_SLVERR, "slot CTRL of no bit");
+    expect_write(env, env.host.slot_addr(3, 32'h40), 32'h5, RESP_SLVERR, "slot CTRL of two bits");
+    expect_write(env, env.host.slot_addr(3, 32'h40), 32'h11, RESP_SLVERR, "slot CTRL bit 4");
+    expect_write(env, env.host.slot_addr(3, 32'h40), 32'h4, RESP_SLVERR, "commit into an idle slot");
+    expect_write(env, env.host.slot_addr(3, 32'h40), 32'h2, RESP_OKAY, "disable of an idle slot");
+    expect_read(env, env.host.slot_addr(3, 32'h48), 32'h8, "refused flag after a refused commit");
+    expect_write(env, env.host.slot_addr(3, 32'h48), 32'h8, RESP_OKAY, "FLAGS clear");
+    expect_read(env, env.host.slot_addr(3, 32'h48), 32'h0, "FLAGS after W1C");
+
+    // Unmapped, misaligned and not built
+    holes = '{16'h001C, 16'h0024, 16'h003C, 16'h0050, 16'h00FC, 16'h0134, 16'h01FC, 16'h020C,
+              16'h023C, 16'h0258, 16'h02FC, 16'h0338, 16'h033C, 16'h034C, 16'h03FC, 16'h0424,
+              16'h043C, 16'h0460, 16'h04FC, 16'h0500, 16'h0514, 16'h0600, 16'h0800, 16'h0900,
+              16'h0A00, 16'h0B00, 16'h0B44, 16'h0BFC, 16'h0C00, 16'h0FFC, 16'h104C, 16'h107C,
+              16'h17CC, 16'h2800, 16'h8000, 16'hFFFC};
+    for (int k = 0; k < 24; k++) holes.push_back(16'h0500 + 16'($urandom_range(16'h01BF)) * 4);
+    foreach (holes[k]) begin
+      env.axil.read(holes[k], data, resp);
+      lmk_check(resp == RESP_SLVERR, $sformatf("read of unmapped %h answered %0d", holes[k], resp));
+      expect_write(env, holes[k], 32'hFFFFFFFF, RESP_SLVERR, "unmapped");
+    end
+    foreach (regs[k]) begin
+      bit [15:0] addr = regs[k].addr | 16'($urandom_range(1, 3));
+      env.axil.read(addr, data, resp);
+      lmk_check(resp == RESP_SLVERR, $sformatf("misaligned read %h answered %0d", addr, resp));
+      if (regs[k].access == "RW") begin
+        expect_write(env, addr, ~regs[k].reset, RESP_SLVERR, "misaligned");
+        expect_read(env, regs[k].addr, regs[k].reset, {regs[k].name, " after misaligned write"});
+      end
+    end
+    report(env, "sys_reg_reset", start);
+  endtask
+
+  static task sys_reg_rw_random(lmk_env env);
+    lmk_reg_entry regs[$];
+    lmk_reg_entry rw[$];
+    bit [31:0] shadow[bit [15:0]];
+    longint unsigned start;
+
+    env.max_cycles = 400_000;
+    env.axil.delay_percent = 30;
+    env.axil.valid_delay_max = 3;
+    env.axil.ready_delay_max = 3;
+    bring_up(env);
+    start = env.cycle();
+    register_table(regs);
+
+    // Registers whose value would start traffic keep their reset value
+    foreach (regs[k])
+      if (regs[k].access == "RW" && regs[k].addr != R_REC_CTRL && regs[k].addr != R_TIC_CTRL &&
+          regs[k].addr != R_PPS_CTRL && regs[k].addr != R_IRQ_ENABLE && regs[k].addr != R_FE_CTRL)
+        rw.push_back(regs[k]);
+    foreach (rw[k]) shadow[rw[k].addr] = rw[k].reset;
+
+    repeat (600) begin
+      lmk_reg_entry entry = rw[$urandom_range(rw.size() - 1)];
+      bit [31:0] value = $urandom;
+      bit [3:0] strb = 4'($urandom_range(15));
+      bit [31:0] lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      bit [31:0] next = ((shadow[entry.addr] & ~lanes) | (value & lanes)) & entry.mask;
+      bit [1:0] want = (next < entry.minimum) ? RESP_SLVERR : RESP_OKAY;
+      if ($urandom_range(3) == 32'd0 && entry.minimum > 0) value = $urandom_range(entry.minimum);
+      next = ((shadow[entry.addr] & ~lanes) | (value & lanes)) & entry.mask;
+      want = (next < entry.minimum) ? RESP_SLVERR : RESP_OKAY;
+      expect_write(env, entry.addr, value, want, entry.name, strb);
+      if (want == RESP_OKAY) shadow[entry.addr] = next;
+      if ($urandom_range(1) == 32'd1) begin
+        lmk_reg_entry probe = rw[$urandom_range(rw.size() - 1)];
+        expect_read(env, probe.addr, shadow[probe.addr], probe.name);
+      end
+    end
+    foreach (rw[k]) expect_read(env, rw[k].addr, shadow[rw[k].addr], rw[k].name);
+
+    // Slot context words 0 to 4 of idle slots
+    begin
+      bit [63:0] words[int];
+      repeat (60) begin
+        int s = $urandom_range(47);
+        int w = $urandom_range(4);
+        bit [63:0] value = {$urandom, $urandom};
+        env.host.write_word(s, w, value);
+        lmk_check(env.host.last_resp == RESP_OKAY, $sformatf("slot %0d word %0d write answered %0d",
+                                                             s, w, env.host.last_resp));
+        words[s * 8 + w] = value;
+      end
+      foreach (words[key]) begin
+        bit [63:0] value;
+        env.host.read_word(key / 8, key % 8, value);
+        lmk_check(value == words[key], $sformatf("slot %0d word %0d reads %h, wrote %h", key / 8,
+                                                 key % 8, value, words[key]));
+      end
+    end
+    report(env, "sys_reg_rw_random", start);
+  endtask
+
+  static task sys_init_first_access(lmk_env env);
+    longint unsigned start;
+    longint unsigned released;
+    longint unsigned accepted;
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [63:0] value;
+
+    env.max_cycles = 300_000;
+    start = env.cycle();
+
+    // Read ID held from inside reset
+    @(posedge env.tb.clk);
+    env.tb.rst_n <= 1'b0;
+    env.axil.idle();
+    @(posedge env.tb.clk);
+    env.axil_vif.arvalid <= 1'b1;
+    env.axil_vif.araddr <= R_STATUS;
+    env.axil_vif.awvalid <= 1'b1;
+    env.axil_vif.awaddr <= R_IRQ_ENABLE;
+    env.axil_vif.wvalid <= 1'b1;
+    env.axil_vif.wdata <= 32'h0000_0001;
+    env.axil_vif.wstrb <= 4'hF;
+    repeat (20) begin
+      @(posedge env.tb.clk);
+      lmk_check(!env.axil_vif.arready && !env.axil_vif.awready && !env.axil_vif.wready,
+                "AXI-Lite ready during reset");
+    end
+    env.tb.rst_n <= 1'b1;
+    released = env.cycle() + 1;
+
+    // First handshakes after init
+    fork
+      begin
+        do @(posedge env.tb.clk); while (!env.axil_vif.arready);
+        accepted = env.cycle();
+        env.axil_vif.arvalid <= 1'b0;
+        env.axil_vif.rready <= 1'b1;
+        do @(posedge env.tb.clk); while (!env.axil_vif.rvalid);
+        env.axil_vif.rready <= 1'b0;
+        lmk_check(env.axil_vif.rresp == RESP_OKAY && env.axil_vif.rdata[0],
+                  $sformatf("first read of STATUS gave %h resp %0d, init_done must be set",
+                            env.axil_vif.rdata, env.axil_vif.rresp));
+      end
+      begin
+        do @(posedge env.tb.clk); while (!env.axil_vif.awready);
+        env.axil_vif.awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge env.tb.clk); while (!env.axil_vif.wready);
+        env.axil_vif.wvalid <= 1'b0;
+      end
+    join
+    $display("reset released in cycle %0d, first read accepted in cycle %0d", released, accepted);
+    lmk_check(accepted - released < 1000, "first access accepted more than 1,000 cycles after reset");
+    env.axil_vif.bready <= 1'b1;
+    do @(posedge env.tb.clk); while (!env.axil_vif.bvalid);
+    env.axil_vif.bready <= 1'b0;
+    lmk_check(env.axil_vif.bresp == RESP_OKAY, "first write after init refused");
+    expect_read(env, R_IRQ_ENABLE, 1, "IRQ_ENABLE written as the first access");
+
+    // Slot access as the first access after a second reset
+    env.reset(5);
+    env.axil.write(env.host.slot_addr(7, 8), 32'hCAFE_0001, resp);
+    lmk_check(resp == RESP_OKAY, $sformatf("slot write as the first access answered %0d", resp));
+    env.host.read_word(7, 1, value);
+    lmk_check(value == 64'hCAFE_0001, $sformatf("slot 7 CARR reads %h", value));
+    expect_read(env, R_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
+
+    // Reset in mid-traffic: register writes and record bursts in flight
+    env.host.setup_ring(32'h0010_0000, 16);
+    expect_write(env, R_EVENT_CTRL, 32'hF3, RESP_OKAY, "EVENT_CTRL");
+    expect_write(env, R_FE_CTRL, 32'h0F, RESP_OKAY, "FE_CTRL");
+    env.mem.aw_ready_percent = 30;
+    env.mem.w_ready_percent = 50;
+    fork
+      begin
+        repeat (200) begin
+          env.tb.events <= ~env.tb.events;
+          env.wait_cycles(6);
+        end
+      end
+      begin
+        bit [1:0] r;
+        repeat (200) env.axil.write(R_RATE_CARR, $urandom, r);
+      end
+      begin
+        env.wait_cycles(300);
+        #3;
+        env.tb.rst_n <= 1'b0;
+      end
+    join_any
+    wait (env.tb.rst_n == 1'b0);
+    disable fork;
+    env.axil.abort();
+    env.tb.events <= '0;
+    env.wait_cycles(10);
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.tb.rst_n <= 1'b1;
+
+    // Access in the first cycle the slave can take it
+    env.axil.read(R_FE_CTRL, data, resp);
+    lmk_check(resp == RESP_OKAY && data == 0, $sformatf("FE_CTRL after mid-traffic reset %h", data));
+    expect_read(env, R_RATE_CARR, 0, "RATE_CARR after mid-traffic reset");
+    expect_read(env, R_REC_WR_INDEX, 0, "REC_WR_INDEX after mid-traffic reset");
+    expect_read(env, R_REC_NEXT_SEQ, 0, "REC_NEXT_SEQ after mid-traffic reset");
+    expect_read(env, R_EVENT_CTRL, 32'h50, "EVENT_CTRL after mid-traffic reset");
+    expect_read(env, R_STATUS, 32'h5, "STATUS after mid-traffic reset");
+    begin
+      int unsigned bursts = env.mem.bursts;
+      env.wait_cycles(200);
+      lmk_check(env.mem.bursts == bursts, "record writer issued a burst with the ring disabled by reset");
+    end
+    report(env, "sys_init_first_access", start);
+  endtask
+
+  // RECORD TESTS
+
+  // Toggle both event pins count times, one edge per input every gap cycles
+  static task event_traffic(lmk_env env, int unsigned count, int unsigned gap);
+    repeat (count) begin
+      @(posedge env.tb.clk);
+      env.tb.events <= ~env.tb.events;
+      env.wait_cycles(gap - 1);
+    end
+  endtask
+
+  static task wait_idle(lmk_env env, int unsigned cycles);
+    bit [31:0] status;
+    bit [1:0] resp;
+    longint unsigned limit = env.cycle() + 64'(cycles);
+    do begin
+      env.wait_cycles(50);
+      env.axil.read(R_REC_STATUS, status, resp);
+    end while (!status[1] && env.cycle() < limit);
+    lmk_check(status[1], "record writer not idle");
+  endtask
+
+  static task sys_ring_full(lmk_env env);
+    longint unsigned start;
+    lmk_record recs[$];
+    bit [31:0] drops;
+    bit [31:0] next_seq;
+    bit [1:0] resp;
+    int unsigned created;
+
+    env.max_cycles = 400_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.setup_ring(32'h0020_0000, 4);
+    expect_write(env, R_IRQ_ENABLE, 32'h1000, RESP_OKAY, "IRQ_ENABLE REC_DROP");
+    expect_write(env, R_EVENT_CTRL, 32'hF3, RESP_OKAY, "EVENT_CTRL both edges");
+
+    // 200 edges on each input into a ring of 4 entries and a FIFO of 128
+    event_traffic(env, 100, 16);
+    env.wait_cycles(200);
+    env.axil.read(R_REC_NEXT_SEQ, next_seq, resp);
+    created = next_seq;
+    lmk_check(created == 200, $sformatf("%0d records created from 200 edges", created));
+    env.axil.read(R_REC_DROPS + 16'(4 * REC_EVENT), drops, resp);
+    lmk_check(drops == created - 131, $sformatf("EVENT drops %0d, expected %0d", drops, created - 131));
+    for (int t = 0; t < 8; t++)
+      if (t != int'(REC_EVENT)) expect_read(env, R_REC_DROPS + 16'(4 * t), 0, $sformatf("drops of type %0d", t));
+    expect_read(env, R_REC_WR_INDEX, 3, "REC_WR_INDEX of a full ring");
+    lmk_check(env.tb.irq[3], "error line low after drops");
+    expect_read(env, R_IRQ_STATUS, 32'h1005, "IRQ_STATUS after drops");
+
+    // Drain: records 0 to 130 in order, then the gap
+    repeat (80) begin
+      env.host.drain(recs);
+      env.wait_cycles(100);
+    end
+    event_traffic(env, 4, 16);
+    repeat (10) begin
+      env.wait_cycles(100);
+      env.host.drain(recs);
+    end
+    lmk_check(recs.size() == 131 + 8, $sformatf("%0d records read, expected %0d", recs.size(), 131 + 8));
+    foreach (recs[k]) begin
+      bit [31:0] want = (k < 131) ? k : created + (k - 131);
+      lmk_check(recs[k].seq == want && recs[k].type_ == REC_EVENT && recs[k].slot == 8'hFF,
+                $sformatf("record %0d: %s, expected EVENT seq %0d", k, recs[k].sprint(), want));
+      if (k > 0 && k < 131)
+        lmk_check(recs[k].aux != recs[k-1].aux, $sformatf("record %0d: inputs do not alternate", k));
+    end
+    report(env, "sys_ring_full", start);
+  endtask
+
+  static task sys_axi_error(lmk_env env);
+    longint unsigned start;
+    lmk_record recs[$];
+    bit [31:0] data;
+    bit [31:0] drops;
+    bit [1:0] resp;
+    int unsigned first_burst;
+    int unsigned okay_before;
+    int unsigned issued;
+
+    env.max_cycles = 400_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.setup_ring(32'h0030_0000, 64);
+    expect_write(env, R_IRQ_ENABLE, 32'h0800, RESP_OKAY, "IRQ_ENABLE AXI_ERROR");
+    expect_write(env, R_EVENT_CTRL, 32'hF3, RESP_OKAY, "EVENT_CTRL");
+
+    // Late responses so several bursts are in flight when the error arrives
+    env.mem.b_delay_percent = 100;
+    env.mem.b_delay_max = 40;
+    first_burst = env.mem.bursts;
+    env.mem.inject_error(first_burst + 5, 2'b10);
+    event_traffic(env, 20, 8);
+    env.wait_cycles(400);
+
+    // Stopped, sticky, index frozen at the OKAY responses before the error
+    okay_before = 0;
+    foreach (env.mem.done[k]) begin
+      if (env.mem.done[k].number < first_burst) continue;
+      if (env.mem.done[k].resp != 0) break;
+      okay_before++;
+    end
+    lmk_check(okay_before == 5, $sformatf("%0d OKAY responses before the error", okay_before));
+    expect_read(env, R_REC_WR_INDEX, okay_before, "REC_WR_INDEX after the error");
+    expect_read(env, R_REC_STATUS, 32'h3, "REC_STATUS stopped and idle");
+    env.axil.read(R_STATUS, data, resp);
+    lmk_check(data[1], "STATUS.rec_stopped clear after an error response");
+    lmk_check(env.tb.irq[3], "error line low after an error response");
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[11], "IRQ_STATUS.AXI_ERROR clear");
+    lmk_check(env.mem.bursts - first_burst <= okay_before + 4,
+              $sformatf("%0d bursts issued, more than four past the error", env.mem.bursts - first_burst));
+    event_traffic(env, 4, 8);
+    env.wait_cycles(200);
+    expect_read(env, R_REC_WR_INDEX, okay_before, "REC_WR_INDEX while stopped");
+    env.host.drain(recs);
+
+    // Restart with more responses late
+    issued = env.mem.bursts - first_burst;
+    env.axil.write(R_IRQ_STATUS, 32'h0800, resp);
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(!data[11], "IRQ_STATUS.AXI_ERROR not cleared");
+    env.host.rd_index = 0;
+    env.host.write(R_REC_RD_INDEX, 0);
+    env.host.write(R_REC_CTRL, 32'h3);
+    env.mem.b_delay_percent = 0;
+    env.wait_cycles(500);
+    expect_read(env, R_REC_STATUS, 32'h2, "REC_STATUS after restart");
+    env.host.drain(recs);
+    env.axil.read(R_REC_DROPS + 16'(4 * REC_EVENT), drops, resp);
+    env.axil.read(R_REC_NEXT_SEQ, data, resp);
+    lmk_check(data == 48, $sformatf("REC_NEXT_SEQ %0d after 48 edges", data));
+    lmk_check(recs.size() + drops == data, $sformatf("%0d records read and %0d dropped of %0d",
+                                                     recs.size(), drops, data));
+    lmk_check(drops == issued - okay_before, $sformatf("%0d records dropped, expected %0d issued less %0d",
+                                                       drops, issued, okay_before));
+    check_order(recs, "after restart");
+    for (int k = okay_before; k < recs.size(); k++)
+      lmk_check(recs[k].seq == issued + k - okay_before,
+                $sformatf("record %0d after restart has seq %0d, expected %0d", k, recs[k].seq,
+                          issued + k - okay_before));
+    for (int k = 0; k < okay_before && k < recs.size(); k++)
+      lmk_check(recs[k].seq == k, $sformatf("record %0d before the error has seq %0d", k, recs[k].seq));
+    report(env, "sys_axi_error", start);
+  endtask
+
+  static task sys_axi_backpressure(lmk_env env);
+    longint unsigned start;
+    lmk_record recs[$];
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 600_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.setup_ring(32'h0040_0FC0, 10);
+    expect_write(env, R_EVENT_CTRL, 32'hF3, RESP_OKAY, "EVENT_CTRL");
+    env.mem.aw_ready_percent = 25;
+    env.mem.w_ready_percent = 40;
+    env.mem.b_delay_percent = 50;
+    env.mem.b_delay_max = 30;
+    env.mem.b_hold_percent = 30;
+    env.axil.delay_percent = 50;
+    env.axil.valid_delay_max = 4;
+    env.axil.ready_delay_max = 4;
+    fork
+      event_traffic(env, 60, 40);
+      repeat (60) begin
+        env.wait_cycles(30);
+        env.host.drain(recs);
+      end
+    join
+    env.wait_cycles(2000);
+    env.host.drain(recs);
+    lmk_check(recs.size() == 120, $sformatf("%0d records of 120", recs.size()));
+    foreach (recs[k]) begin
+      lmk_check(recs[k].seq == k && recs[k].type_ == REC_EVENT,
+                $sformatf("record %0d: %s", k, recs[k].sprint()));
+      lmk_check(recs[k].flags[0] == ((k / 2) % 2 == 0), $sformatf("record %0d edge flag %0d", k,
+                                                                    recs[k].flags[0]));
+    end
+    for (int t = 0; t < 8; t++) expect_read(env, R_REC_DROPS + 16'(4 * t), 0, "drops under backpressure");
+    lmk_check(env.mem.max_outstanding <= 4, $sformatf("%0d bursts outstanding", env.mem.max_outstanding));
+    $display("bursts %0d, most outstanding %0d", env.mem.bursts, env.mem.max_outstanding);
+    report(env, "sys_axi_backpressure", start);
+  endtask
+
+  static task sys_irq_coalesce(lmk_env env);
+    longint unsigned start;
+    longint unsigned published;
+    longint unsigned rise;
+    int unsigned count_before;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 300_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.setup_ring(32'h0050_0000, 64, 4, 0);
+    expect_write(env, R_IRQ_ENABLE, 32'h1, RESP_OKAY, "IRQ_ENABLE REC");
+    expect_write(env, R_EVENT_CTRL, 32'h51, RESP_OKAY, "EVENT_CTRL input 0 rising");
+
+    // By count: three records raise nothing, the fourth does
+    count_before = env.mem.responses;
+    for (int k = 0; k < 3; k++) begin
+      event_level(env, 0, 1'b1);
+      env.wait_cycles(20);
+      event_level(env, 0, 1'b0);
+      env.wait_cycles(20);
+    end
+    env.wait_cycles(500);
+    lmk_check(env.mem.responses - count_before == 3, "three records not written");
+    lmk_check(!env.tb.irq[0], "record line high after three of four records");
+    fork
+      begin
+        event_level(env, 0, 1'b1);
+        env.wait_cycles(20);
+        event_level(env, 0, 1'b0);
+      end
+      begin
+        @(posedge env.tb.clk iff env.tb.irq[0]);
+        rise = env.cycle();
+      end
+    join
+    published = env.mem.done[$].b_cycle;
+    lmk_check(rise == published + 3, $sformatf("record line rose in cycle %0d, fourth record published in %0d, expected %0d", rise, published,
+                                               published + 3));
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[0], "IRQ_STATUS.REC clear");
+    env.host.write(R_IRQ_STATUS, 32'h1);
+    env.wait_cycles(3);
+    lmk_check(!env.tb.irq[0], "record line high after clearing");
+
+    // By timeout: one record of a count of 100
+    env.host.write(R_REC_COAL_COUNT, 100);
+    env.host.write(R_REC_COAL_TIMEOUT, 500);
+    fork
+      begin
+        event_level(env, 0, 1'b1);
+        env.wait_cycles(20);
+        event_level(env, 0, 1'b0);
+      end
+      begin
+        @(posedge env.tb.clk iff env.tb.irq[0]);
+        rise = env.cycle();
+      end
+    join
+    published = env.mem.done[$].b_cycle;
+    lmk_check(rise == published + 503, $sformatf("record line rose in cycle %0d, record published in %0d, expected %0d", rise, published, published + 503));
+    env.host.write(R_IRQ_STATUS, 32'h1);
+
+    // Line masked by IRQ_ENABLE, status still set
+    env.host.write(R_IRQ_ENABLE, 32'h0);
+    event_level(env, 0, 1'b1);
+    env.wait_cycles(700);
+    lmk_check(!env.tb.irq[0], "record line high while disabled");
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[0], "IRQ_STATUS.REC clear while the line is disabled");
+    env.host.write(R_IRQ_ENABLE, 32'h1);
+    env.wait_cycles(2);
+    lmk_check(env.tb.irq[0], "record line low after enabling a set status bit");
+    expect_read(env, R_IRQ_LINES, 32'h1, "IRQ_LINES");
+    report(env, "sys_irq_coalesce", start);
+  endtask
+
+  // TIMEBASE TESTS
+  static task sys_pps(lmk_env env);
+    lmk_strobe_log log = new();
+    longint unsigned start;
+    longint unsigned edge_time;
+    longint unsigned period = 1000;
+    int unsigned width = 37;
+    int unsigned pulses;
+    int unsigned bad;
+
+    env.max_cycles = 200_000;
+    bring_up(env, log);
+    start = env.cycle();
+    env.wait_cycles(10);
+    edge_time = log.cycle_time(env.cycle()) + 2001;
+    env.host.write(R_PPS_TIME_LO, edge_time[31:0]);
+    env.host.write(R_PPS_TIME_HI, edge_time[63:32]);
+    env.host.write(R_PPS_WIDTH, width);
+    env.host.write(R_PPS_PERIOD_LO, 32'(period));
+    env.host.write(R_PPS_PERIOD_HI, 0);
+    env.host.write(R_PPS_CTRL, 1);
+
+    // pps_o is high in the cycles of cycle time E + 1 to E + width
+    repeat (5200) begin
+      longint unsigned t;
+      bit want;
+      @(posedge env.tb.clk);
+      t = log.cycle_time(env.cycle());
+      want = 1'b0;
+      if (t > edge_time) want = ((t - edge_time - 1) % period) < 64'(width);
+      if (env.tb.pps && !want || !env.tb.pps && want) bad++;
+      if (env.tb.pps && !want && bad < 5)
+        $display("pps_o high at cycle time %0d", t);
+      if (!env.tb.pps && want && bad < 5)
+        $display("pps_o low at cycle time %0d", t);
+      if (want && ((t - edge_time - 1) % period) == 0) pulses++;
+    end
+    lmk_check(bad == 0, $sformatf("pps_o wrong in %0d cycles (edge %0d, width %0d, period %0d)", bad,
+                                  edge_time, width, period));
+    lmk_check(pulses >= 3, "fewer than three PPS pulses checked");
+
+    // Width 0 gives no pulse, disable holds the output low
+    env.host.write(R_PPS_WIDTH, 0);
+    env.wait_cycles(100);
+    repeat (2100) begin
+      @(posedge env.tb.clk);
+      lmk_check(!env.tb.pps, "pps_o high with a width of 0");
+    end
+    env.host.write(R_PPS_WIDTH, 5000);
+    env.host.write(R_PPS_CTRL, 0);
+    repeat (2100) begin
+      @(posedge env.tb.clk);
+      lmk_check(!env.tb.pps, "pps_o high while disabled");
+    end
+    report(env, "sys_pps", start);
+  endtask
+
+  static task sys_tic(lmk_env env);
+    lmk_strobe_log log = new();
+    longint unsigned start;
+    lmk_record recs[$];
+    lmk_record tics[$];
+    lmk_record errors[$];
+    longint unsigned want_t[$];
+    bit [1:0] want_flags[$];
+    longint unsigned n;
+    longint unsigned first;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 600_000;
+    bring_up(env, log);
+    start = env.cycle();
+    env.host.setup_ring(32'h0060_0000, 64);
+    env.host.write(R_IRQ_ENABLE, 32'h2002);
+
+    // Software TIC
+    env.host.write(R_TIC_CTRL, 32'h2);
+    n = log.sample_count(env.axil.last_b_cycle);
+    want_t.push_back(4 * ((n + 8 + 3) / 4));
+    want_flags.push_back(2'b10);
+    env.wait_cycles(1700);
+    expect_read(env, R_TIC_NUMBER, 1, "TIC_NUMBER after a software TIC");
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[1], "IRQ_STATUS.TIC clear after a TIC closed");
+    lmk_check(env.tb.irq[1], "line 1 low after a TIC closed");
+    env.host.write(R_IRQ_STATUS, 32'h2);
+
+    // Periodic TICs, with a software request while the second is open
+    first = 4 * ((log.sample_count(env.cycle()) + 3000) / 4) + 2;
+    env.host.write(R_TIC_PERIOD, 40002);
+    expect_read(env, R_TIC_PERIOD, 40000, "TIC_PERIOD low bits");
+    env.host.write(R_TIC_FIRST_LO, first[31:0]);
+    env.host.write(R_TIC_FIRST_HI, first[63:32]);
+    first = first & ~64'd3;
+    env.host.write(R_TIC_CTRL, 32'h1);
+    for (int k = 0; k < 3; k++) begin
+      want_t.push_back(first + 40000 * k);
+      want_flags.push_back(2'b01);
+    end
+    while (log.sample_count(env.cycle()) < first + 40000 + 100) env.wait_cycles(100);
+    env.host.write(R_TIC_CTRL, 32'h3);
+    while (log.sample_count(env.cycle()) < first + 80000 + 1000) env.wait_cycles(200);
+    env.host.write(R_TIC_CTRL, 32'h0);
+    env.wait_cycles(100);
+    env.host.drain(recs);
+
+    foreach (recs[k]) begin
+      if (recs[k].type_ == REC_TIC) tics.push_back(recs[k]);
+      else if (recs[k].type_ == REC_ERROR) errors.push_back(recs[k]);
+      else lmk_fail($sformatf("unexpected record %s", recs[k].sprint()));
+    end
+    check_order(recs, "TIC records");
+    lmk_check(tics.size() == 4, $sformatf("%0d TIC records, expected 4", tics.size()));
+    foreach (tics[k]) begin
+      if (k >= want_t.size()) break;
+      lmk_check(tics[k].slot == 8'hFF && 32'(tics[k].aux) == k + 1 && tics[k].time_ == want_t[k][47:0] &&
+                tics[k].word64(0) == want_t[k] && tics[k].flags == 16'(want_flags[k]),
+                $sformatf("TIC %0d: %s, expected T %0d flags %b", k + 1, tics[k].sprint(), want_t[k],
+                          want_flags[k]));
+      for (int w = 2; w < 6; w++)
+        lmk_check(tics[k].word[w] == 0, $sformatf("TIC %0d mask word %0d is %h", k + 1, w, tics[k].word[w]));
+      lmk_check(tics[k].word[6][15:0] == ((k >= 2) ? 1 : 0),
+                $sformatf("TIC %0d skipped count %0d", k + 1, tics[k].word[6][15:0]));
+    end
+    lmk_check(errors.size() == 1 && errors[0].aux == ERR_TIC_SKIPPED && errors[0].word[0] == 1,
+              $sformatf("%0d error records, expected one TIC_SKIPPED", errors.size()));
+    expect_read(env, R_TIC_SKIPPED, 1, "TIC_SKIPPED");
+    expect_read(env, R_TIC_NUMBER, 4, "TIC_NUMBER");
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[13] && data[1], $sformatf("IRQ_STATUS %h, expected TIC and TIC_SKIP", data));
+    lmk_check(env.tb.irq[3], "line 3 low after a skipped TIC");
+    expect_write(env, R_TIC_PERIOD, 39996, RESP_SLVERR, "TIC_PERIOD below the minimum");
+    expect_read(env, R_TIC_PERIOD, 40000, "TIC_PERIOD after a refused write");
+    report(env, "sys_tic", start);
+  endtask
+
+  static task sys_events(lmk_env env);
+    lmk_strobe_log log = new();
+    longint unsigned start;
+    lmk_record recs[$];
+    longint unsigned want_tag[2][$];
+    bit want_rise[2][$];
+    int seen[2];
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 300_000;
+    bring_up(env, log);
+    start = env.cycle();
+    env.host.setup_ring(32'h0070_0000, 256);
+    env.host.write(R_IRQ_ENABLE, 32'h4004);
+    env.host.write(R_EVENT_CTRL, 32'h000000B3);   // input 0 both edges, input 1 falling
+
+    // Edges apart, tags are the cycle time of the cycle the pin changed in
+    for (int k = 0; k < 12; k++) begin
+      int pin = k % 2;
+      bit level = env.tb.events[pin];
+      longint unsigned changed;
+      @(posedge env.tb.clk);
+      env.tb.events[pin] <= !level;
+      changed = env.cycle() + 1;
+      if (pin == 0 || level) begin
+        want_tag[pin].push_back(log.cycle_time(changed));
+        want_rise[pin].push_back(!level);
+      end
+      env.wait_cycles(20 + $urandom_range(7));
+    end
+    env.wait_cycles(200);
+    env.host.drain(recs);
+    foreach (recs[k]) begin
+      int pin = int'(recs[k].aux);
+      longint unsigned tag = recs[k].word64(0);
+      if (recs[k].type_ != REC_EVENT || pin > 1) begin
+        lmk_fail($sformatf("unexpected record %s", recs[k].sprint()));
+        continue;
+      end
+      if (seen[pin] >= want_tag[pin].size()) begin
+        lmk_fail($sformatf("extra event record %s", recs[k].sprint()));
+        continue;
+      end
+      lmk_check(tag == want_tag[pin][seen[pin]] && recs[k].flags[0] == want_rise[pin][seen[pin]] &&
+                recs[k].time_ == tag[48:1] && recs[k].word[2] == 0,
+                $sformatf("event %0d of input %0d: tag %0d flags %h time %0d, expected tag %0d rise %0d",
+                          seen[pin], pin, tag, recs[k].flags, recs[k].time_, want_tag[pin][seen[pin]],
+                          want_rise[pin][seen[pin]]));
+      seen[pin]++;
+    end
+    lmk_check(seen[0] == 6 && seen[1] == 3, $sformatf("event records %0d and %0d, expected 6 and 3",
+                                                      seen[0], seen[1]));
+    check_order(recs, "events");
+
+    // Tag queue limit: an edge on each input every second cycle outruns the record intake
+    env.host.write(R_EVENT_CTRL, 32'h000000F3);
+    begin
+      int unsigned count_before;
+      int unsigned missed;
+      lmk_record extra[$];
+      lmk_record errors[$];
+      env.axil.read(R_REC_NEXT_SEQ, data, resp);
+      count_before = data;
+      for (int k = 0; k < 20; k++) begin
+        @(posedge env.tb.clk);
+        env.tb.events <= ~env.tb.events;
+        env.wait_cycles(1);
+      end
+      env.wait_cycles(100);
+      env.axil.read(R_EVENT0_MISSED, data, resp);
+      missed = data;
+      env.axil.read(R_EVENT1_MISSED, data, resp);
+      missed += data;
+      env.host.drain(extra);
+      foreach (extra[k]) if (extra[k].type_ == REC_ERROR) errors.push_back(extra[k]);
+      env.axil.read(R_REC_NEXT_SEQ, data, resp);
+      lmk_check(data - count_before - errors.size() + missed == 40,
+                $sformatf("%0d event records and %0d missed of 40 edges", data - count_before - errors.size(),
+                          missed));
+      lmk_check(missed > 0, "no event missed with edges every cycle");
+      lmk_check(errors.size() >= 1 && errors[0].aux == ERR_EVENT_MISSED,
+                $sformatf("%0d error records after missed events", errors.size()));
+      $display("edges every cycle: %0d missed", missed);
+    end
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[14] && env.tb.irq[3], $sformatf("IRQ_STATUS %h, EVENT_MISS or line 3 clear", data));
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[2], "IRQ_STATUS.EVENT clear");
+    report(env, "sys_events", start);
+  endtask
+
+  static task sys_strobe_mismatch(lmk_env env);
+    longint unsigned start;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 200_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.write(R_IRQ_ENABLE, 32'h0100);
+    env.host.write(R_FE_CTRL, 32'h0F);
+    env.wait_cycles(50);
+    expect_read(env, R_STROBE_ERR, 0, "STROBE_ERR with matching strobes");
+    lmk_check(!env.tb.irq[3], "error line high with matching strobes");
+
+    // Antenna 2 one cycle late
+    env.fe.late_antenna = 2;
+    env.wait_cycles(20);
+    env.fe.late_antenna = -1;
+    env.wait_cycles(10);
+    expect_read(env, R_STROBE_ERR, 32'h4, "STROBE_ERR after antenna 2 ran late");
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[8], $sformatf("IRQ_STATUS %h without STROBE", data));
+    lmk_check(env.tb.irq[3], "error line low after a strobe mismatch");
+    env.host.write(R_STROBE_ERR, 32'h4);
+    env.host.write(R_IRQ_STATUS, 32'h0100);
+    env.wait_cycles(5);
+    expect_read(env, R_STROBE_ERR, 0, "STROBE_ERR after clearing");
+    lmk_check(!env.tb.irq[3], "error line high after clearing");
+
+    // Disabled antenna is not checked
+    env.host.write(R_FE_CTRL, 32'h0B);
+    env.fe.late_antenna = 2;
+    env.wait_cycles(20);
+    env.fe.late_antenna = -1;
+    expect_read(env, R_STROBE_ERR, 0, "STROBE_ERR of a disabled antenna");
+
+    // Master on antenna 1 with antenna 0 late
+    env.host.write(R_FE_CTRL, 32'h1F);
+    env.fe.late_antenna = 0;
+    env.wait_cycles(20);
+    env.fe.late_antenna = -1;
+    expect_read(env, R_STROBE_ERR, 32'h1, "STROBE_ERR of antenna 0 against master 1");
+    report(env, "sys_strobe_mismatch", start);
+  endtask
+
+  static task sys_random_start(lmk_env env);
+    lmk_reg_entry regs[$];
+    longint unsigned start;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 300_000;
+    start = env.cycle();
+    bring_up(env);
+    register_table(regs);
+    foreach (regs[k]) begin
+      env.axil.read(regs[k].addr, data, resp);
+      lmk_check(resp == RESP_OKAY, $sformatf("%s: read answered %0d", regs[k].name, resp));
+      if (regs[k].check)
+        lmk_check(data == regs[k].reset, $sformatf("%s: %h after reset from a random state, expected %h",
+                                                   regs[k].name, data, regs[k].reset));
+    end
+    for (int s = 0; s < 48; s++) begin
+      bit [63:0] value;
+      for (int w = 0; w < 8; w++) begin
+        env.host.read_word(s, w, value);
+        lmk_check(value == 0, $sformatf("slot %0d word %0d %h after init", s, w, value));
+      end
+      expect_read(env, env.host.slot_addr(s, 32'h44), 0, "slot STATUS after random start");
+    end
+    env.wait_cycles(2000);
+    lmk_check(env.mem.bursts == 0, "record bursts after a random start");
+    lmk_check(env.tb.irq == 0 && !env.tb.pps, "interrupt or PPS after a random start");
+    report(env, "sys_random_start", start);
+  endtask
+
+endclass
