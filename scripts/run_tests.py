@@ -18,7 +18,7 @@ VERILATOR_FLAGS = [
 UNIT_BENCHES = {
     "unit_corr": ("dv/unit/corr/corr.f", "tb"),
     "unit_arb": ("dv/unit/corr/arb.f", "arb_tb"),
-    "unit_sched": ("dv/unit/sched/sched.f", "tb_sched"),
+    "unit_sched": ("dv/unit/sched/sched.f", "tb"),
     "unit_dfe": ("dv/unit/dfe/dfe.f", "tb_dfe"),
 }
 FAIL_PATTERNS = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|\bFATAL\b)", re.IGNORECASE)

@@ -18,6 +18,8 @@ Rounds and phases
 A round is 256 cycles. Cycle 0 of a round is the cycle in which the scheduler sees the completion of a GLONASS block (the exact cycle relative to the master strobe is given in the front-end section).
 If a GLONASS block completes while a round is running, the scheduler counts a ring overrun, raises the error interrupt, and starts the next round on the cycle after the running one ends.
 
+If no GLONASS block has completed when a round ends, the round timing rests on cycle 63 of phase 3 until the next round starts, and nothing is replayed meanwhile.
+
 A round has four phases of 64 cycles.
 Cycle c of phase p is cycle 64p + c of the round.
 Slot s is served by engine s mod 12 in phase s div 12.
@@ -35,7 +37,7 @@ Request numbers and the copy cycle
 Each slot has two shadow channels, rate and mode, and each channel has a one-bit request number in the scheduler and a one-bit applied number in the slot's CTRL word.
 A channel is pending while the two differ.
 
-On the rising edge that ends cycle 190 of every round the scheduler copies the request numbers of all 48 slots.
+On the rising edge that ends cycle 189 of every round the scheduler copies the request numbers of all 48 slots.
 Every load of the next round uses that copy.
 A host commit is included in the copy taken on cycle 190 if its write response (BVALID) is first asserted on cycle 190 of that round or earlier.
 
@@ -52,7 +54,8 @@ Arming
   The host writes the PARAM word and the state words CARR, RATES, CODE and CTRL, then writes ARM.
   The state describes the slot at the first sample of its start block.
   Of CTRL the engine takes chip, ms_in_bit, int_len, spacing, partial, wipe and profile, and ignores the other fields.
-  The arm is refused with SLVERR if the slot is not idle, if a parameter is invalid (GPS PRN outside 1 to 37, int_len outside 1 to 20, partial not below int_len, ms_in_bit above 19, chip not below the code length), or if the start block is not at least two blocks of its band after the newest complete block of that band.
+  The arm is refused with SLVERR if the slot is neither idle nor faulted (a faulted slot is accepted once its fault record is written), if a parameter is invalid (GPS PRN outside 1 to 37, int_len outside 1 to 20, partial not below int_len, ms_in_bit above 19, chip not below the code length), or if the start block is not at least two blocks of its band after the newest complete block of that band.
+  An arm clears the three shadow words, even when it is refused, so a shadow word with an uncorrectable error can be repaired.
   An accepted arm increments the slot's four-bit generation, clears both request numbers and sets the state to armed.
 
 Start

@@ -131,9 +131,11 @@ module lmk_dfe_ring
   `LMK_ASSERT(ReplayNotWritten,
               (replay && valid_i) |-> (write_slot != current_block[RING_SLOT_W-1:0]), clk_i, rst_ni)
   `LMK_ASSERT(ReplayComplete, replay |-> (current_block != write_block_q), clk_i, rst_ni)
+  // Between rounds the scheduler rests on the last cycle of phase 3.
   `LMK_ASSERT(TimeSteps, (time_i.running && !time_i.round_start && $past(time_i.running)
-                         ) |-> (time_i.cycle == CYCLE_W'($past(time_i.cycle) + 1'b1)), clk_i,
-              rst_ni)
+                         ) |-> ((time_i.cycle == CYCLE_W'($past(time_i.cycle) + 1'b1))
+                                || ((time_i.cycle == $past(time_i.cycle)) && (&time_i.cycle))),
+              clk_i, rst_ni)
   `LMK_ASSERT(NewestFollowsWrite, has_block_q |-> (write_block_q == newest_q + 1'b1), clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(BusKnown, bus_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(DoneKnown, {done_o, newest_o}, clk_i, rst_ni)

@@ -1,0 +1,263 @@
+Slot scheduler
+==============
+
+lmk_sched keeps the context of the 48 tracking slots and hands it to the twelve engines on a fixed time-division schedule.
+It counts rounds and phases, holds the lifecycle of every slot in flops, serves the host slot port, takes the per-round copy of the request numbers and scrubs the context memory.
+The tracking rules it follows are given in the tracking path section (rounds and phases, request numbers and the copy cycle, slot lifecycle).
+This section adds what is seen at the unit's ports.
+
+Ports
+-----
+
+=====================  =====  ==================================================================
+Port                   Dir    Meaning
+=====================  =====  ==================================================================
+clk_i, rst_ni          in     core clock, asynchronous active-low reset
+glo_done_i             in     DFE 0 completed a GLONASS block (one-cycle pulse)
+gps_newest_i           in     newest complete GPS block, used by the arm check and status
+glo_newest_i           in     newest complete GLONASS block, used by the arm check and status
+time_o                 out    round timing to the DFEs and engines
+load_o[12]             out    slot context to each engine (one-cycle pulse)
+store_i[12]            in     state words and lifecycle events from each engine
+slot_req_i             in     host slot request, valid held until ready
+slot_req_ready_o       out    the request is accepted in this cycle
+slot_rsp_o             out    one-cycle pulse when the request has taken effect
+slot_status_o[48]      out    lifecycle and sticky flags of every slot, from flops
+slot_clear_i           in     clears sticky flags of one slot (write one to clear)
+cfg_i                  in     scrubber enable and interval
+status_o               out    newest blocks, init_done and the four saturating counters
+init_done_o            out    context memory initialized
+overrun_o              out    a GLONASS block completed inside a running round (pulse)
+double_error_o         out    at least one slot was faulted by a double-bit error (pulse)
+late_o                 out    at least one late update was reported (pulse)
+slot_stop_o            out    a slot stopped on a missed start or a lost resync (pulse)
+slot_running_o[48]     out    slots in the running state
+=====================  =====  ==================================================================
+
+Reset and initialization
+------------------------
+
+Reset clears every control flop: all slots are idle with generation 0, request numbers, applied mirrors, the copy and all flags are zero, and the counters are zero.
+The context memory is not reset.
+From the first cycle after reset the scheduler writes the all-zero codeword (zero data, zero check bits) into the 32 words of all twelve banks in parallel, one address per cycle.
+init_done_o rises on cycle 32 after reset and stays high.
+slot_req_ready_o is low until then, so no slot request is accepted while the memory holds random data.
+Rounds may run during the initialization, because no slot can be armed yet.
+
+Round timing
+------------
+
+Round cycle 0 is the cycle after the one in which glo_done_i is high.
+time_o carries the phase (round cycle div 64) and the cycle in the phase on every cycle, round_start on round cycle 0, and running from the first round on.
+A round runs for 256 cycles.
+A glo_done_i on round cycle 255 starts the next round directly.
+A glo_done_i on cycles 0 to 254 of a running round is an overrun: overrun_o pulses on the next cycle, the overrun counter increments, and the next round starts on the cycle after cycle 255.
+Several early pulses within one round each count, but start one round.
+
+Between rounds time_o rests at phase 3, cycle 63 with round_start low.
+Units must therefore act on a cycle value only when it follows the previous cycle of the round (or use round_start), because the resting value can last any number of cycles.
+We would rather carry an explicit active bit in sched_time_t.
+
+Context memory
+--------------
+
+Each engine has its own bank of four slots (phases 0 to 3) of eight 72-bit words, 2,304 bits in flops behind the single-port RAM wrapper.
+Slot s lives in bank s mod 12 at addresses 8 (s div 12) to 8 (s div 12) + 7, word w at address 8 (s div 12) + w.
+A codeword holds the data in bits 63 to 0 and the check bits in bits 71 to 64.
+
+The code is a (72,64) Hsiao code.
+The column of data bit i is the i-th 8-bit value of weight 3 in ascending numerical order for i from 0 to 55 (0x07, 0x0B, 0x0D, 0x0E, 0x13 and so on), and the values of weight 5 in ascending order for i from 56 to 63 (0x1F, 0x2F, 0x37, 0x3B, 0x3D, 0x3E, 0x4F, 0x57).
+Check bit j has column 1 << j.
+Check bit j is the XOR of the data bits selected by row mask j:
+
+=========  ====================  ===========
+Check bit  Row mask (hex)        Data bits
+=========  ====================  ===========
+0          DF04225844B12CB7      28
+1          EF0844A88952555B      28
+2          F710893112649A6D      28
+3          7B2111C22388E38E      27
+4          BD421E043C0F03F0      27
+5          3E83E007C00FFC00      26
+6          C0FC0007FFF00000      23
+7          00FFFFF800000000      21
+=========  ====================  ===========
+
+The syndrome is the stored check bits XOR the check bits recomputed from the stored data.
+
+* A zero syndrome is a clean word.
+* A syndrome equal to the column of data bit i flips data bit i, and one of weight 1 marks a check bit error. Both count as corrected.
+* Any other nonzero syndrome (even weight, or odd weight matching no column) is uncorrectable.
+
+The decoded data of an uncorrectable word is the raw stored data.
+
+Port schedule
+-------------
+
+Every bank has one port, used by at most one access per cycle.
+The load of the next slot uses fixed cycles, and the other clients take the free cycles in this order of priority:
+
+1. Initialization writes (first 32 cycles after reset).
+2. Load reads, on cycles 2 to 9 of every phase of a running round.
+3. The second and third cycle of a shared access in progress.
+4. Write-back of words that the load corrected.
+5. Store drain, one state word a cycle.
+6. A new shared access (host or scrubber), from cycle 11 to cycle 63 of a phase.
+
+A shared access (read, corrected write-back or host merge) takes three consecutive port cycles and nothing else reaches the bank in between, so it is atomic.
+It starts no earlier than cycle 11 and no later than cycle 63, so it always ends before the next load read on cycle 2.
+It also waits while a load write-back or a store drain is pending.
+A plain write (commit or arm) takes one port cycle.
+
+Load
+----
+
+In phase p each bank loads the slot of phase p + 1 (phase 0 of the next round in phase 3).
+On cycle 2 the scheduler decides whether the slot is loaded at all: it is loaded when it is armed or running, or when it is faulted with a fault report due.
+Idle slots and faulted slots whose report has been sent are neither read nor loaded, and load_o stays low for them.
+The eight words are read on cycles 2 to 9, decoded and corrected, and load_o is a one-cycle pulse on cycle 12 (LOAD_CYCLE) with these fields:
+
+================  ==============================================================
+Field             Value
+================  ==============================================================
+slot              12 (p + 1 mod 4) + engine
+state             lifecycle state, or faulted if this load found a double error
+disable_req       the slot's disable request
+fault_report      the slot faulted since its last load, sent once
+rate_req          rate request number from the last copy
+mode_req          mode request number from the last copy
+generation        the slot's generation
+ctx               the eight decoded and corrected words (PARAM in bits 63 to 0)
+================  ==============================================================
+
+A word with a single-bit error is delivered corrected, written back in the first free cycles from cycle 10 on, and counted.
+A double-bit error faults the slot, and the same load carries state faulted with fault_report set.
+The fault report is cleared by the load that carries it.
+
+The engine must answer every load with exactly one store for the same slot, with write clear when it has nothing to write back (a faulted slot, a disable or a missed start).
+We expect the store after the slot's block, between cycle 32 of the slot's phase and cycle 11 of the next phase.
+The scheduler accepts a store on any cycle, as long as the previous store of the same engine has drained, which takes at most 23 cycles.
+The slot is held by its engine from the load until the store is accepted.
+
+Store
+-----
+
+A store is accepted on the cycle in which store_i.valid is high.
+With write set, and unless the slot is faulted by then, the four state words (CARR, RATES, CODE, CTRL in that order) are drained into the bank in the next free cycles.
+A store for a faulted slot writes nothing, because the host may already be rewriting the words.
+The events update the lifecycle on the same edge, and they are ignored unless the slot is armed or running:
+
+==============  ==============================================================
+Event           Effect
+==============  ==============================================================
+started         state running
+stopped         state idle, disable request cleared
+start_missed    state idle, start_missed flag, slot_stop_o
+resync_lost     state faulted, resync flag, slot_stop_o (the engine writes its own record)
+rate_applied    rate applied mirror takes the request number
+mode_applied    mode applied mirror takes the request number
+rate_late       as rate_applied, plus rate_late flag, late counter, late_o
+mode_late       as mode_applied, plus mode_late flag, late counter, late_o
+skipped         no effect here
+==============  ==============================================================
+
+A channel is pending while its request number differs from its applied mirror.
+
+Request numbers and the copy
+----------------------------
+
+A commit toggles the channel's request number on the same clock edge that raises slot_rsp_o.valid.
+The copy register of all 96 request numbers loads on the edge that ends round cycle 189.
+A commit whose response pulse is on cycle 189 or earlier is therefore in the copy, and one whose response is on cycle 190 or later is not.
+With the register block raising BVALID on the cycle after the response, this is the rule of the tracking path section: included when BVALID is first asserted on cycle 190 or earlier.
+Every load from cycle 204 of round r (phase 0 slots of round r + 1) to cycle 140 of round r + 1 (phase 3 slots) uses the copy taken in round r.
+An accepted arm clears the slot's request numbers, applied mirrors and copy bits on the same edge.
+
+Host slot port
+--------------
+
+The port takes one request at a time.
+slot_req_ready_o is high while the port is free and init_done_o is high, and the request is taken on the cycle where valid and ready are both high.
+The response is a one-cycle pulse at least four cycles later.
+Its latency varies with the bank schedule, and it carries error for a refused or invalid request.
+A slot number of 48 or more answers error with no effect.
+
+READ
+  Reads the word and returns its lower (hi clear) or upper half in rdata.
+  A single-bit error is corrected, written back and counted, except in a state word of a held slot, which the engine's store rewrites anyway.
+  An uncorrectable word answers error and faults the slot.
+  Any word of any slot can be read in any state.
+
+WRITE
+  Writes words 0 to 4 of an idle or faulted slot by read, merge of the byte strobes into the selected half, and write with new check bits.
+  Any other word or state answers error.
+  A double-bit error found by the read faults the slot (if it is not faulted yet), and the merge still goes to memory, so that two half writes repair the word.
+
+ARM
+  Refused (error and refused flag) unless the slot is idle, or faulted with its fault report sent.
+  Otherwise it reads PARAM and CTRL, then writes zero into RATE_A, RATE_B and MODE, and checks the rules of the arming paragraph of the tracking path section.
+  The start block is compared with gps_newest_i or glo_newest_i (by band) as seen two cycles before the response, as start_block - newest >= 2 in signed 16-bit arithmetic.
+  An uncorrectable PARAM or CTRL word refuses the arm and faults the slot.
+  An accepted arm increments the generation, clears the request numbers, applied mirrors, copy bits and disable request, takes rate_hw and mode_hw from PARAM into flops, and sets the slot armed.
+  Note that a refused arm of an idle or faulted slot has still cleared its shadow words.
+
+DISABLE
+  Sets the disable request of an armed or running slot.
+  The next load carries it, the engine answers stopped, and the slot returns to idle.
+  A disable of an idle or faulted slot does nothing and answers without error.
+
+COMMIT_RATE, COMMIT_MODE
+  Refused (error and refused flag) if the slot is neither armed nor running, if the channel is pending, or if the channel's owner flop (rate_hw or mode_hw, taken at arm) is set.
+  Otherwise RATE_A and RATE_B (or MODE) are written from the staging fields of the request, and the request number toggles with the response.
+
+Scrubber
+--------
+
+While cfg_i.scrub_enable is high the scrubber reads one word, corrects it and writes it back as one atomic shared access.
+It walks all 384 words in slot order (word 0 to 7 of slot 0, then slot 1, up to slot 47) and starts again.
+The next access is requested scrub_interval cycles after the previous one completed (an interval of 0 acts as 1), and it then waits for a free shared cycle of its bank.
+The host and the scrubber take turns when both wait.
+A state word (1 to 4) of a slot held by an engine is skipped and counts as visited, because its correction would race the engine's store.
+A single-bit error is corrected and counted, and a double-bit error faults the slot.
+
+Counters and events
+-------------------
+
+The four counters in status_o saturate at 65,535 and follow their events by three cycles.
+
+=============  ===============================================================
+Counter        Counts
+=============  ===============================================================
+corrected      corrected words found by loads, host reads or writes, arms and the scrubber
+uncorrected    double-bit errors found on a slot that was not faulted yet
+late           late events, rate and mode counted separately
+overruns       early glo_done_i pulses
+=============  ===============================================================
+
+A double-bit error found on a slot that is already faulted is not counted again, so uncorrected counts slots faulted by double errors.
+double_error_o, late_o and slot_stop_o pulse one cycle after the event that causes them, once per cycle however many slots are involved.
+
+Sticky flags of slot_status_o are set by the events above and cleared by slot_clear_i, whose mask follows slot_status_t order (start_missed in bit 5 down to resync in bit 0).
+A flag set and cleared on the same cycle stays set.
+
+Properties
+----------
+
+The following properties are written as concurrent assertions for simulation and, where marked, in the one-expression form for the formal flow.
+
+* A load for slot s leaves only on cycle 12 of the phase before the slot's phase, from the slot's own engine (formal).
+* A slot is loaded at most once per round, and every slot that is loadable on cycle 2 of the phase before its own is loaded on cycle 12.
+* A store names a slot of its own engine (formal) and one that the engine holds.
+* No shared access overlaps a load read, and nothing else reaches the bank during a shared access (formal).
+* No correction write-back by a read or scrub reaches a state word of a held slot (formal).
+* Initialization writes one address per cycle and ends after 32 cycles.
+* A fault report is pending only on a faulted slot (formal), and an applied or late event only arrives for a pending channel.
+* Commits reach the lifecycle only for an armed or running slot, a free channel and a host-owned channel.
+
+Verification
+------------
+
+The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles and once early for an overrun, plays the twelve engines with a model that answers every load with a store, and drives host requests.
+It checks every cycle of time_o, every load (timing, slot, lifecycle fields, copy bits and all eight words), every response and the status of all slots against its own model written from this section, and it checks the counters and the whole memory image at the end of each test.
+Errors are planted in the bank flops through hierarchical references.
+The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, and an overrun.

@@ -1,0 +1,1001 @@
+// Reference model, engine model and directed tests of the slot scheduler.
+package sched_tb_pkg;
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+
+  localparam int ROUND = 256;
+  localparam int STORE_MIN = 84;  // load to store, cycles
+  localparam int STORE_MAX = 127;
+
+  typedef enum int {
+    ENGINE_NORMAL,
+    ENGINE_SILENT,
+    ENGINE_MISS_START,
+    ENGINE_RESYNC,
+    ENGINE_LATE
+  } engine_mode_e;
+
+  typedef struct {
+    int         due;
+    ctx_store_t store;
+  } pending_store_t;
+
+  class host_op;
+    slot_req_t req;
+    bit        done;
+    slot_rsp_t rsp;
+    int        rsp_cycle;  // round cycle of the response
+    int        rsp_round;
+    bit        expect_error;
+  endclass
+
+  // SECDED REFERENCE
+  // Columns in ascending order of the bytes of weight 3, then of weight 5.
+  class secded;
+    static bit [7:0] column[64];
+    static bit       ready;
+
+    static function void build();
+      int n = 0;
+      for (int weight = 3; weight <= 5; weight += 2) begin
+        for (int value = 0; value < 256; value++) begin
+          if ($countones(8'(value)) == weight && n < 64) begin
+            column[n] = 8'(value);
+            n++;
+          end
+        end
+      end
+      ready = 1;
+    endfunction
+
+    static function bit [71:0] encode(bit [63:0] data);
+      bit [7:0] check = '0;
+      if (!ready) build();
+      for (int i = 0; i < 64; i++) begin
+        if (data[i]) check ^= column[i];
+      end
+      return {check, data};
+    endfunction
+  endclass
+
+  class sched_env;
+    virtual sched_if vif;
+
+    // TIME MODEL
+    int now;  // cycles since reset release
+    bit active;
+    int rcycle;
+    bit early;
+    bit started;
+    int round_no;
+    int glo_period;
+    int next_glo;
+    bit overrun_expect;
+    bit load_decision[NUM_ENGINE];
+
+    // SLOT MODEL
+    slot_state_e state[NUM_SLOT];
+    bit [3:0] generation[NUM_SLOT];
+    bit dis[NUM_SLOT];
+    bit report[NUM_SLOT];
+    bit req_rate[NUM_SLOT], req_mode[NUM_SLOT];
+    bit mir_rate[NUM_SLOT], mir_mode[NUM_SLOT];
+    bit copy_rate[NUM_SLOT], copy_mode[NUM_SLOT];
+    bit hw_rate[NUM_SLOT], hw_mode[NUM_SLOT];
+    bit [5:0] flags[NUM_SLOT];
+    bit held[NUM_SLOT];
+    int last_store[NUM_SLOT];
+    bit [63:0] mem[NUM_SLOT][CTX_WORDS];
+    bit [71:0] flip[NUM_SLOT][CTX_WORDS];  // injected errors still in the memory
+    int corrected, uncorrected, late_count, overruns;
+    int loads_seen[NUM_SLOT];
+    int fault_reports[NUM_SLOT];
+    int double_pulses, late_pulses, stop_pulses, overrun_pulses;
+    int stop_expect;
+
+    // ENGINE MODEL
+    engine_mode_e mode[NUM_SLOT];
+    bit inject_held_double;
+    int held_plant[$];
+    pending_store_t stores[NUM_ENGINE][$];
+
+    // HOST
+    host_op host_q[$];
+    host_op host_cur;
+    bit host_accepted;
+    slot_clear_t clear_next;
+
+    int errors;
+    int checks;
+
+    function new(virtual sched_if vif, int seed);
+      this.vif = vif;
+      void'($urandom(seed));
+      secded::build();
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        state[s] = SLOT_IDLE;
+        mode[s]  = ENGINE_NORMAL;
+      end
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      $error("cycle %0d (round %0d cycle %0d): %s", now, round_no, rcycle, what);
+    endfunction
+
+    function void expect_eq(string what, longint got, longint want);
+      checks++;
+      if (got != want) fail($sformatf("%s: got %0h, want %0h", what, got, want));
+    endfunction
+
+    static function int engine_of(int slot);
+      return slot % NUM_ENGINE;
+    endfunction
+
+    static function int addr_of(int slot, int word);
+      return (slot / NUM_ENGINE) * CTX_WORDS + word;
+    endfunction
+
+    function bit engaged(int slot);
+      return state[slot] == SLOT_ARMED || state[slot] == SLOT_RUNNING;
+    endfunction
+
+    function bit has_double(int slot, int word);
+      return $countones(flip[slot][word]) == 2;
+    endfunction
+
+    function bit has_single(int slot, int word);
+      return $countones(flip[slot][word]) == 1;
+    endfunction
+
+    // A double error found on a slot that is not faulted yet
+    function void fault(int slot);
+      if (state[slot] != SLOT_FAULTED) begin
+        uncorrected++;
+        report[slot]   = 1;
+        flags[slot][1] = 1;
+      end
+      state[slot] = SLOT_FAULTED;
+      dis[slot]   = 0;
+    endfunction
+
+    // Decode of one stored word at a read, load or scrub
+    function void found(int slot, int word);
+      if (has_single(slot, word)) begin
+        corrected++;
+        flip[slot][word] = '0;
+      end else if (has_double(slot, word)) begin
+        fault(slot);
+      end
+    endfunction
+
+    // PER-CYCLE STEP
+    // Runs at the falling edge: outputs of cycle now are checked, inputs of cycle now are driven.
+    task automatic step();
+      // The design holds a slot from the edge ending the load cycle, so a scrub read started on
+      // the load cycle itself is legal. Plants wait one cycle.
+      while (held_plant.size() > 0) begin
+        int s = held_plant.pop_front();
+        for (int w = 1; w <= 4; w++) inject(s, w, 2);
+      end
+      check_time();
+      check_loads();
+      check_host();
+      if (active && rcycle == COPY_CYCLE - 1) begin
+        for (int s = 0; s < NUM_SLOT; s++) begin
+          copy_rate[s] = req_rate[s];
+          copy_mode[s] = req_mode[s];
+        end
+      end
+      if (active && rcycle % PHASE_CYCLES == 2) begin
+        for (int e = 0; e < NUM_ENGINE; e++) begin
+          int s = ((rcycle / PHASE_CYCLES + 1) % NUM_PHASE) * NUM_ENGINE + e;
+          load_decision[e] = engaged(s) || report[s];
+        end
+      end
+      check_status();
+      drive_stores();
+      drive_host();
+      drive_clear();
+      drive_glo();
+      now++;
+    endtask
+
+    // TIME
+    function void check_time();
+      expect_eq("time.round_start", vif.time_o.round_start, active && rcycle == 0);
+      expect_eq("time.phase", vif.time_o.phase, rcycle / PHASE_CYCLES);
+      expect_eq("time.cycle", vif.time_o.cycle, rcycle % PHASE_CYCLES);
+      expect_eq("time.running", vif.time_o.running, started);
+      expect_eq("overrun_o", vif.overrun, overrun_expect);
+      if (vif.overrun) overrun_pulses++;
+      if (vif.double_error) double_pulses++;
+      if (vif.late) late_pulses++;
+      if (vif.slot_stop) stop_pulses++;
+    endfunction
+
+    function void drive_glo();
+      bit glo = (now == next_glo);
+      if (glo) next_glo = now + glo_period;
+      vif.glo_done <= glo;
+      overrun_expect = glo && active && rcycle != ROUND - 1;
+      if (overrun_expect) begin
+        overruns++;
+      end
+      if (glo && (!active || rcycle == ROUND - 1) || (early && active && rcycle == ROUND - 1)) begin
+        rcycle  = 0;
+        active  = 1;
+        early   = 0;
+        started = 1;
+        round_no++;
+      end else if (active && rcycle == ROUND - 1) begin
+        active = 0;
+      end else if (active) begin
+        rcycle++;
+      end
+      if (overrun_expect) early = 1;
+      if (glo) vif.glo_newest <= vif.glo_newest + 1'b1;
+    endfunction
+
+    // LOADS
+    function void check_loads();
+      bit at_load = active && (rcycle % PHASE_CYCLES == LOAD_CYCLE);
+      for (int e = 0; e < NUM_ENGINE; e++) begin
+        ctx_load_t l = vif.load[e];
+        int s;
+        bit dbl;
+        if (!at_load) begin
+          if (l.valid) fail($sformatf("engine %0d load outside its cycle", e));
+          continue;
+        end
+        s = ((rcycle / PHASE_CYCLES + 1) % NUM_PHASE) * NUM_ENGINE + e;
+        expect_eq($sformatf("load[%0d].valid", e), l.valid, load_decision[e]);
+        if (!l.valid || !load_decision[e]) continue;
+        loads_seen[s]++;
+        dbl = 0;
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          if (has_double(s, w)) dbl = 1;
+          found(s, w);
+        end
+        expect_eq($sformatf("load[%0d].slot", e), l.slot, s);
+        expect_eq($sformatf("load slot %0d state", s), l.state, state[s]);
+        expect_eq($sformatf("load slot %0d disable", s), l.disable_req, dis[s]);
+        expect_eq($sformatf("load slot %0d fault_report", s), l.fault_report, report[s]);
+        expect_eq($sformatf("load slot %0d rate_req", s), l.rate_req, copy_rate[s]);
+        expect_eq($sformatf("load slot %0d mode_req", s), l.mode_req, copy_mode[s]);
+        expect_eq($sformatf("load slot %0d generation", s), l.generation, generation[s]);
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          if (has_double(s, w) || (dbl && w == 0)) continue;
+          expect_eq($sformatf("load slot %0d word %0d", s, w), l.ctx[w*64+:64], mem[s][w]);
+        end
+        if (report[s]) fault_reports[s]++;
+        report[s] = 0;
+        held[s]   = 1;
+        engine_answer(e, l);
+        if (inject_held_double && state[s] == SLOT_RUNNING && mode[s] == ENGINE_NORMAL) begin
+          held_plant.push_back(s);
+        end
+      end
+    endfunction
+
+    // ENGINE MODEL
+    function void engine_answer(int e, ctx_load_t l);
+      pending_store_t p;
+      ctx_ctrl_t ctrl;
+      int s = l.slot;
+      if (mode[s] == ENGINE_SILENT) return;
+      p.due = now + $urandom_range(STORE_MAX, STORE_MIN);
+      p.store = '0;
+      p.store.valid = 1;
+      p.store.slot = l.slot;
+      ctrl = ctx_ctrl_t'(l.ctx[4*64+:64]);
+      if (l.state == SLOT_FAULTED) begin
+        p.store.write = 0;
+      end else if (l.disable_req) begin
+        p.store.events.stopped = 1;
+      end else if (l.state == SLOT_ARMED && mode[s] == ENGINE_MISS_START) begin
+        p.store.events.start_missed = 1;
+      end else if (l.state == SLOT_RUNNING && mode[s] == ENGINE_RESYNC) begin
+        p.store.events.resync_lost = 1;
+      end else begin
+        p.store.write = 1;
+        if (l.state == SLOT_ARMED) begin
+          p.store.events.started = 1;
+          ctrl.rate_applied = 0;
+          ctrl.mode_applied = 0;
+        end
+        if (l.rate_req != ctrl.rate_applied) begin
+          if (mode[s] == ENGINE_LATE) p.store.events.rate_late = 1;
+          else p.store.events.rate_applied = 1;
+          ctrl.rate_applied = l.rate_req;
+        end
+        if (l.mode_req != ctrl.mode_applied) begin
+          if (mode[s] == ENGINE_LATE) p.store.events.mode_late = 1;
+          else p.store.events.mode_applied = 1;
+          ctrl.mode_applied = l.mode_req;
+        end
+        ctrl.next_block = ctrl.next_block + 1'b1;
+        p.store.state.carr = ctx_carr_t'({$urandom, $urandom});
+        p.store.state.rates = ctx_rates_t'(l.ctx[2*64+:64]);
+        p.store.state.code = ctx_code_t'({$urandom, $urandom});
+        p.store.state.ctrl = ctrl;
+      end
+      stores[e].push_back(p);
+    endfunction
+
+    function void drive_stores();
+      for (int e = 0; e < NUM_ENGINE; e++) begin
+        ctx_store_t st = '0;
+        if (stores[e].size() > 0 && stores[e][0].due == now) begin
+          st = stores[e].pop_front().store;
+          apply_store(st);
+        end
+        vif.store[e] <= st;
+      end
+    endfunction
+
+    function void apply_store(ctx_store_t st);
+      int s = st.slot;
+      held[s] = 0;
+      last_store[s] = now;
+      if (st.write && state[s] != SLOT_FAULTED) begin
+        for (int w = 1; w <= 4; w++) begin
+          mem[s][w]  = st.state[(w-1)*64+:64];
+          flip[s][w] = '0;
+        end
+      end
+      if (!engaged(s)) return;
+      if (st.events.rate_applied || st.events.rate_late) mir_rate[s] = req_rate[s];
+      if (st.events.mode_applied || st.events.mode_late) mir_mode[s] = req_mode[s];
+      if (st.events.rate_late) begin
+        late_count++;
+        flags[s][4] = 1;
+      end
+      if (st.events.mode_late) begin
+        late_count++;
+        flags[s][3] = 1;
+      end
+      if (st.events.started) state[s] = SLOT_RUNNING;
+      if (st.events.stopped || st.events.start_missed) begin
+        state[s] = SLOT_IDLE;
+        dis[s]   = 0;
+      end
+      if (st.events.start_missed) begin
+        flags[s][5] = 1;
+        stop_expect++;
+      end
+      if (st.events.resync_lost) begin
+        state[s] = SLOT_FAULTED;
+        flags[s][0] = 1;
+        dis[s] = 0;
+        stop_expect++;
+      end
+    endfunction
+
+    // HOST PORT
+    function void drive_host();
+      slot_req_t r = '0;
+      if (host_cur == null && host_q.size() > 0) begin
+        host_cur = host_q.pop_front();
+        host_accepted = 0;
+      end
+      if (host_cur != null && !host_accepted) begin
+        r = host_cur.req;
+        host_accepted = vif.ready;
+      end
+      vif.req <= r;
+    endfunction
+
+    function void check_host();
+      if (!vif.rsp.valid) return;
+      if (host_cur == null || !host_accepted) begin
+        fail("response without a request");
+        return;
+      end
+      host_cur.rsp = vif.rsp;
+      host_cur.rsp_cycle = rcycle;
+      host_cur.rsp_round = round_no;
+      predict_host(host_cur);
+      host_cur.done = 1;
+      host_cur = null;
+    endfunction
+
+    function bit arm_valid(int s);
+      ctx_param_t p = ctx_param_t'(mem[s][0]);
+      ctx_ctrl_t c = ctx_ctrl_t'(mem[s][4]);
+      bit [15:0] newest = (p.band == BAND_GPS) ? vif.gps_newest : vif.glo_newest;
+      shortint lead = shortint'(p.start_block - newest);
+      if (p.band == BAND_GPS && (p.prn < 1 || p.prn > 37)) return 0;
+      if (c.int_len < 1 || c.int_len > 20) return 0;
+      if (c.partial >= c.int_len) return 0;
+      if (c.ms_in_bit > 19) return 0;
+      if (c.chip >= ((p.band == BAND_GPS) ? 1023 : 511)) return 0;
+      if (lead < 2) return 0;
+      return 1;
+    endfunction
+
+    function void predict_host(host_op op);
+      slot_req_t r = op.req;
+      int s = r.slot;
+      bit err = 0;
+      bit refuse = 0;
+      bit [31:0] rdata = '0;
+      if (s >= NUM_SLOT) begin
+        err = 1;
+      end else begin
+        case (r.op)
+          SLOT_OP_READ: begin
+            err   = has_double(s, r.word);
+            rdata = r.hi ? mem[s][r.word][63:32] : mem[s][r.word][31:0];
+            found(s, r.word);
+          end
+          SLOT_OP_WRITE: begin
+            if (r.word > 4 || engaged(s)) begin
+              err = 1;
+            end else begin
+              found(s, r.word);
+              flip[s][r.word] = '0;
+              for (int b = 0; b < 4; b++) begin
+                if (r.strb[b]) mem[s][r.word][(r.hi?32 : 0)+b*8+:8] = r.wdata[b*8+:8];
+              end
+            end
+          end
+          SLOT_OP_ARM: begin
+            if (!(state[s] == SLOT_IDLE || (state[s] == SLOT_FAULTED && !report[s]))) begin
+              refuse = 1;
+            end else begin
+              bit dbl = has_double(s, 0) || has_double(s, 4);
+              found(s, 0);
+              found(s, 4);
+              for (int w = 5; w < CTX_WORDS; w++) begin
+                mem[s][w]  = '0;
+                flip[s][w] = '0;
+              end
+              if (dbl || !arm_valid(s)) begin
+                refuse = 1;
+              end else begin
+                ctx_param_t p = ctx_param_t'(mem[s][0]);
+                generation[s]++;
+                req_rate[s] = 0;
+                req_mode[s] = 0;
+                mir_rate[s] = 0;
+                mir_mode[s] = 0;
+                copy_rate[s] = 0;
+                copy_mode[s] = 0;
+                hw_rate[s] = p.rate_hw;
+                hw_mode[s] = p.mode_hw;
+                state[s] = SLOT_ARMED;
+                dis[s] = 0;
+              end
+            end
+          end
+          SLOT_OP_DISABLE: begin
+            if (engaged(s)) dis[s] = 1;
+          end
+          SLOT_OP_COMMIT_RATE: begin
+            if (!engaged(s) || req_rate[s] != mir_rate[s] || hw_rate[s]) begin
+              refuse = 1;
+            end else begin
+              mem[s][5]   = 64'(r.rate_a);
+              mem[s][6]   = 64'(r.rate_b);
+              flip[s][5]  = '0;
+              flip[s][6]  = '0;
+              req_rate[s] = !req_rate[s];
+            end
+          end
+          SLOT_OP_COMMIT_MODE: begin
+            if (!engaged(s) || req_mode[s] != mir_mode[s] || hw_mode[s]) begin
+              refuse = 1;
+            end else begin
+              mem[s][7]   = 64'(r.mode);
+              flip[s][7]  = '0;
+              req_mode[s] = !req_mode[s];
+            end
+          end
+          default: err = 1;
+        endcase
+        if (refuse) flags[s][2] = 1;
+      end
+      expect_eq($sformatf("rsp.error op %0d slot %0d", r.op, s), op.rsp.error, err || refuse);
+      if (op.expect_error != (err || refuse)) begin
+        fail($sformatf(
+             "test expected error=%0d for op %0d slot %0d (state %0d, rate %0d/%0d, mode %0d/%0d, hw %0d%0d)",
+             op.expect_error,
+             r.op,
+             s,
+             state[s],
+             req_rate[s],
+             mir_rate[s],
+             req_mode[s],
+             mir_mode[s],
+             hw_rate[s],
+             hw_mode[s]
+             ));
+      end
+      if (r.op == SLOT_OP_READ && s < NUM_SLOT && !err) begin
+        expect_eq($sformatf("rsp.rdata slot %0d word %0d hi %0d", s, r.word, r.hi), op.rsp.rdata,
+                  rdata);
+      end
+    endfunction
+
+    function void drive_clear();
+      vif.clear <= clear_next;
+      if (clear_next.valid) begin
+        flags[clear_next.slot] &= ~clear_next.clear;
+      end
+      clear_next = '0;
+    endfunction
+
+    // STATUS
+    // Slots with an undiscovered double error are left out, because the design finds it
+    // some cycles before the model does.
+    function void check_status();
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        slot_status_t st = vif.status[s];
+        bit pending_double = 0;
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          if (has_double(s, w)) pending_double = 1;
+        end
+        if (pending_double) continue;
+        expect_eq($sformatf("status[%0d].state", s), st.state, state[s]);
+        expect_eq($sformatf("status[%0d].generation", s), st.generation, generation[s]);
+        expect_eq($sformatf("status[%0d].rate_pending", s), st.rate_pending,
+                  req_rate[s] != mir_rate[s]);
+        expect_eq($sformatf("status[%0d].mode_pending", s), st.mode_pending,
+                  req_mode[s] != mir_mode[s]);
+        expect_eq($sformatf("status[%0d].flags", s), {
+                  st.start_missed, st.rate_late, st.mode_late, st.refused, st.fault, st.resync},
+                  flags[s]);
+        expect_eq($sformatf("running[%0d]", s), vif.running[s], state[s] == SLOT_RUNNING);
+      end
+    endfunction
+
+    task automatic check_counters(string where);
+      expect_eq({where, ": corrected"}, vif.sched_status.corrected, corrected);
+      expect_eq({where, ": uncorrected"}, vif.sched_status.uncorrected, uncorrected);
+      expect_eq({where, ": late"}, vif.sched_status.late, late_count);
+      expect_eq({where, ": overruns"}, vif.sched_status.overruns, overruns);
+      expect_eq({where, ": init_done"}, vif.sched_status.init_done, 1);
+    endtask
+
+    // MEMORY
+    function void inject(int slot, int word, int bits);
+      bit [71:0] mask = '0;
+      while ($countones(mask) < bits) mask[$urandom_range(71, 0)] = 1;
+      flip[slot][word] ^= mask;
+      vif.inject_engine.push_back(engine_of(slot));
+      vif.inject_addr.push_back(addr_of(slot, word));
+      vif.inject_mask.push_back(mask);
+      vif.inject_count++;
+    endfunction
+
+    // State words of a slot whose store may still be draining are left out.
+    function void check_memory(string where);
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          if (w >= 1 && w <= 4 && now - last_store[s] < 40) continue;
+          expect_eq($sformatf("%s: memory slot %0d word %0d", where, s, w), vif.mem[engine_of(s
+                    )][addr_of(s, w)], secded::encode(mem[s][w]) ^ flip[s][w]);
+        end
+      end
+    endfunction
+
+    // TEST HELPERS
+    task automatic cycles(int n);
+      repeat (n) @(negedge vif.clk_i);
+    endtask
+
+    task automatic host(slot_req_t r, bit expect_error = 0, output host_op op);
+      op = new();
+      r.valid = 1;
+      op.req = r;
+      op.expect_error = expect_error;
+      host_q.push_back(op);
+      while (!op.done) @(negedge vif.clk_i);
+    endtask
+
+    task automatic write_word(int slot, int word, bit [63:0] data, bit expect_error = 0);
+      slot_req_t r = '0;
+      host_op op;
+      r.op = SLOT_OP_WRITE;
+      r.slot = 6'(slot);
+      r.word = 3'(word);
+      r.strb = 4'hf;
+      r.wdata = data[31:0];
+      host(r, expect_error, op);
+      r.hi = 1;
+      r.wdata = data[63:32];
+      host(r, expect_error, op);
+    endtask
+
+    task automatic read_word(int slot, int word, bit expect_error = 0);
+      slot_req_t r = '0;
+      host_op op;
+      r.op   = SLOT_OP_READ;
+      r.slot = 6'(slot);
+      r.word = 3'(word);
+      host(r, expect_error, op);
+      r.hi = 1;
+      host(r, expect_error, op);
+    endtask
+
+    task automatic simple_op(slot_op_e code, int slot, bit expect_error = 0);
+      slot_req_t r = '0;
+      host_op op;
+      r.op = code;
+      r.slot = 6'(slot);
+      r.rate_a = ctx_rate_a_t'({$urandom, $urandom});
+      r.rate_b = ctx_rate_b_t'({$urandom, $urandom});
+      r.mode = ctx_mode_t'({$urandom, $urandom});
+      host(r, expect_error, op);
+    endtask
+
+    function ctx_param_t good_param(int slot, band_e band, int lead);
+      ctx_param_t p = '0;
+      p.band = band;
+      p.prn = (band == BAND_GPS) ? 6'(1 + slot % 37) : 6'(0);
+      p.antenna = 2'(slot);
+      p.start_block = ((band == BAND_GPS) ? vif.gps_newest : vif.glo_newest) + 16'(lead);
+      return p;
+    endfunction
+
+    function ctx_ctrl_t good_ctrl();
+      ctx_ctrl_t c = '0;
+      c.int_len = 5'd5;
+      c.partial = 5'd2;
+      c.ms_in_bit = 5'd19;
+      c.chip = 10'd510;
+      return c;
+    endfunction
+
+    task automatic setup_slot(int slot, ctx_param_t p, ctx_ctrl_t c);
+      write_word(slot, 0, 64'(p));
+      write_word(slot, 1, {$urandom, $urandom});
+      write_word(slot, 2, {$urandom, $urandom});
+      write_word(slot, 3, {$urandom, $urandom});
+      write_word(slot, 4, 64'(c));
+    endtask
+
+    task automatic arm_slot(int slot, band_e band = BAND_GLO);
+      setup_slot(slot, good_param(slot, band, 4), good_ctrl());
+      simple_op(SLOT_OP_ARM, slot);
+    endtask
+
+    task automatic wait_state(int slot, slot_state_e want, int limit = 4 * ROUND);
+      int n = 0;
+      while (state[slot] != want && n < limit) begin
+        @(negedge vif.clk_i);
+        n++;
+      end
+      if (state[slot] != want) fail($sformatf("slot %0d never reached state %0d", slot, want));
+    endtask
+
+    task automatic wait_round_cycle(int c);
+      do @(negedge vif.clk_i); while (!(active && rcycle == c));
+    endtask
+
+    // TESTS
+    task automatic test_init();
+      int n = 0;
+      while (!vif.init_done) begin
+        if (vif.ready) fail("ready before init_done");
+        @(negedge vif.clk_i);
+        n++;
+      end
+      expect_eq("init cycles", n, BANK_WORDS);
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          mem[s][w]  = '0;
+          flip[s][w] = '0;
+        end
+      end
+      check_memory("after init");
+    endtask
+
+    task automatic test_host_rw();
+      slot_req_t r = '0;
+      host_op op;
+      for (int n = 0; n < 40; n++) begin
+        int s = $urandom_range(NUM_SLOT - 1);
+        r = '0;
+        r.op = SLOT_OP_WRITE;
+        r.slot = 6'(s);
+        r.word = 3'($urandom_range(4));
+        r.hi = 1'($urandom);
+        r.strb = 4'($urandom);
+        r.wdata = $urandom;
+        host(r, 0, op);
+      end
+      for (int s = 0; s < NUM_SLOT; s += 5) begin
+        for (int w = 0; w < CTX_WORDS; w++) read_word(s, w);
+      end
+      write_word(3, 5, 64'h1, 1);
+      write_word(3, 7, 64'h1, 1);
+      r = '0;
+      r.op = SLOT_OP_READ;
+      r.slot = 6'(NUM_SLOT);
+      host(r, 1, op);
+      check_memory("host writes");
+    endtask
+
+    task automatic test_arm_checks();
+      int s = 13;
+      ctx_param_t p;
+      ctx_ctrl_t c;
+      // each refusal alone
+      p = good_param(s, BAND_GPS, 4);
+      p.prn = 0;
+      setup_slot(s, p, good_ctrl());
+      simple_op(SLOT_OP_ARM, s, 1);
+      p.prn = 38;
+      write_word(s, 0, 64'(p));
+      simple_op(SLOT_OP_ARM, s, 1);
+      p.prn = 37;
+      write_word(s, 0, 64'(p));
+      c = good_ctrl();
+      c.int_len = 0;
+      write_word(s, 4, 64'(c));
+      simple_op(SLOT_OP_ARM, s, 1);
+      c.int_len = 21;
+      c.partial = 0;
+      write_word(s, 4, 64'(c));
+      simple_op(SLOT_OP_ARM, s, 1);
+      c = good_ctrl();
+      c.partial = c.int_len;
+      write_word(s, 4, 64'(c));
+      simple_op(SLOT_OP_ARM, s, 1);
+      c = good_ctrl();
+      c.ms_in_bit = 20;
+      write_word(s, 4, 64'(c));
+      simple_op(SLOT_OP_ARM, s, 1);
+      c = good_ctrl();
+      c.chip = 1023;
+      write_word(s, 4, 64'(c));
+      simple_op(SLOT_OP_ARM, s, 1);
+      p = good_param(s, BAND_GLO, 4);
+      c.chip = 511;
+      setup_slot(s, p, c);
+      simple_op(SLOT_OP_ARM, s, 1);
+      c.chip = 1022;
+      p = good_param(s, BAND_GPS, 1);
+      setup_slot(s, p, c);
+      simple_op(SLOT_OP_ARM, s, 1);
+      p = good_param(s, BAND_GPS, -3);
+      write_word(s, 0, 64'(p));
+      simple_op(SLOT_OP_ARM, s, 1);
+      // accepted at the limits, then refused as not idle
+      p = good_param(s, BAND_GPS, 2);
+      write_word(s, 0, 64'(p));
+      simple_op(SLOT_OP_ARM, s, 0);
+      simple_op(SLOT_OP_ARM, s, 1);
+      write_word(s, 1, 64'h5, 1);
+      // GLONASS takes any PRN field
+      p = good_param(14, BAND_GLO, 3);
+      p.prn = 0;
+      setup_slot(14, p, good_ctrl());
+      simple_op(SLOT_OP_ARM, 14, 0);
+      clear_next.valid = 1;
+      clear_next.slot  = 6'(s);
+      clear_next.clear = 6'b000100;
+      cycles(2);
+    endtask
+
+    task automatic test_run_and_commit();
+      ctx_param_t p;
+      // armed slots start and run
+      for (int s = 0; s < NUM_SLOT; s += 3) begin
+        if (state[s] == SLOT_IDLE) arm_slot(s);
+      end
+      wait_state(0, SLOT_RUNNING);
+      cycles(3 * ROUND);
+      // commit refusals
+      simple_op(SLOT_OP_COMMIT_RATE, 1, 1);  // idle
+      simple_op(SLOT_OP_COMMIT_MODE, 1, 1);
+      simple_op(SLOT_OP_COMMIT_RATE, 3, 0);
+      simple_op(SLOT_OP_COMMIT_RATE, 3, 1);  // pending
+      simple_op(SLOT_OP_COMMIT_MODE, 3, 0);  // other channel is free
+      p = good_param(2, BAND_GLO, 4);
+      p.rate_hw = 1;
+      setup_slot(2, p, good_ctrl());
+      simple_op(SLOT_OP_ARM, 2);
+      simple_op(SLOT_OP_COMMIT_RATE, 2, 1);  // owned by the loops
+      simple_op(SLOT_OP_COMMIT_MODE, 2, 0);
+      wait_state(2, SLOT_RUNNING);
+      cycles(3 * ROUND);
+      expect_eq("slot 3 rate applied", req_rate[3] == mir_rate[3], 1);
+      simple_op(SLOT_OP_COMMIT_RATE, 3, 0);  // free again after the apply
+      cycles(3 * ROUND);
+    endtask
+
+    // Mode commits whose responses fall around the copy cycle. The next load of the slot shows
+    // which of them the copy took.
+    task automatic test_copy_cutoff();
+      int hits[int];
+      int slots[$] = '{15, 18, 21, 24, 27, 30, 33, 36, 39, 42, 45, 12};
+      int attempt = 0;
+      foreach (slots[i]) begin
+        if (!engaged(slots[i])) arm_slot(slots[i]);
+      end
+      wait_state(12, SLOT_RUNNING);
+      while (attempt < 12 || !hits.exists(
+          COPY_CYCLE - 1
+      ) || !hits.exists(
+          COPY_CYCLE
+      )) begin
+        int s = slots[attempt%slots.size()];
+        host_op op;
+        slot_req_t r = '0;
+        if (attempt >= 48) break;
+        while (req_mode[s] != mir_mode[s] || state[s] != SLOT_RUNNING) @(negedge vif.clk_i);
+        wait_round_cycle(179 + attempt % 9);
+        r.op   = SLOT_OP_COMMIT_MODE;
+        r.slot = 6'(s);
+        r.mode = ctx_mode_t'({$urandom, $urandom});
+        host(r, 0, op);
+        hits[op.rsp_cycle]++;
+        attempt++;
+      end
+      foreach (hits[c])
+        $display("copy cutoff: %0d commits answered on round cycle %0d", hits[c], c);
+      if (!hits.exists(COPY_CYCLE - 1) || !hits.exists(COPY_CYCLE)) begin
+        fail("copy cutoff test missed cycle 189 or 190");
+      end
+      cycles(3 * ROUND);
+    endtask
+
+    task automatic test_single_error();
+      int c0;
+      int s = 6;
+      if (!engaged(s)) begin
+        arm_slot(s);
+        wait_state(s, SLOT_RUNNING);
+      end
+      wait_round_cycle(40);
+      inject(s, 0, 1);
+      inject(s, 5, 1);
+      inject(47, 7, 1);  // idle slot, found by a host read
+      c0 = corrected;
+      cycles(2 * ROUND);
+      expect_eq("corrected after load", corrected, c0 + 2);
+      read_word(47, 7);
+      cycles(8);
+      check_counters("single errors");
+      check_memory("single errors");
+    endtask
+
+    task automatic test_double_error();
+      int s = 11;
+      int reports;
+      arm_slot(s);
+      wait_state(s, SLOT_RUNNING);
+      wait_round_cycle(100);
+      inject(s, 6, 2);
+      reports = fault_reports[s];
+      wait_state(s, SLOT_FAULTED);
+      cycles(3 * ROUND);
+      expect_eq("fault reports", fault_reports[s], reports + 1);
+      expect_eq("double_error pulses", double_pulses > 0, 1);
+      check_counters("double error");
+      // arm again, which also clears the shadow words
+      setup_slot(s, good_param(s, BAND_GLO, 4), good_ctrl());
+      simple_op(SLOT_OP_ARM, s, 0);
+      wait_state(s, SLOT_RUNNING);
+      clear_next.valid = 1;
+      clear_next.slot  = 6'(s);
+      clear_next.clear = 6'b000010;
+      cycles(2);
+      // an idle slot read with a double error faults it
+      inject(20, 2, 2);
+      read_word(20, 2, 1);
+      cycles(2 * ROUND);
+      expect_eq("idle slot fault reports", fault_reports[20], 1);
+      simple_op(SLOT_OP_ARM, 20, 1);  // parameters are still zero
+      write_word(20, 2, 64'h0);
+      setup_slot(20, good_param(20, BAND_GLO, 4), good_ctrl());
+      simple_op(SLOT_OP_ARM, 20, 0);
+      check_counters("double error on read");
+    endtask
+
+    task automatic test_lifecycle_events();
+      int stops = stop_pulses;
+      int lates = late_pulses;
+      mode[7] = ENGINE_MISS_START;
+      arm_slot(7);
+      wait_state(7, SLOT_IDLE);
+      mode[10] = ENGINE_RESYNC;
+      if (!engaged(10)) arm_slot(10);
+      wait_state(10, SLOT_FAULTED);
+      mode[16] = ENGINE_LATE;
+      if (!engaged(16)) arm_slot(16);
+      wait_state(16, SLOT_RUNNING);
+      simple_op(SLOT_OP_COMMIT_RATE, 16, 0);
+      simple_op(SLOT_OP_COMMIT_MODE, 16, 0);
+      cycles(3 * ROUND);
+      expect_eq("slot_stop pulses", stop_pulses - stops, 2);
+      expect_eq("late pulses", late_pulses > lates, 1);
+      // disable
+      simple_op(SLOT_OP_DISABLE, 0, 0);
+      wait_state(0, SLOT_IDLE);
+      simple_op(SLOT_OP_DISABLE, 0, 0);
+      clear_next.valid = 1;
+      clear_next.slot  = 6'(16);
+      clear_next.clear = 6'b011000;
+      cycles(8);
+      check_counters("lifecycle");
+    endtask
+
+    // Single errors in idle slots are found only by the scrubber. Double errors planted in the
+    // state words of every held running slot would fault it if the scrubber read them.
+    task automatic test_scrub();
+      int u0 = uncorrected;
+      int planted[$];
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (state[s] == SLOT_IDLE && $urandom_range(1) == 1) begin
+          int w = $urandom_range(CTX_WORDS - 1);
+          inject(s, w, 1);
+          planted.push_back(s * CTX_WORDS + w);
+        end
+      end
+      inject_held_double = 1;
+      vif.cfg.scrub_interval <= 16'd1;
+      vif.cfg.scrub_enable   <= 1;
+      cycles(12 * ROUND);
+      inject_held_double = 0;
+      vif.cfg.scrub_enable <= 0;
+      cycles(2 * ROUND);
+      foreach (planted[i]) found(planted[i] / CTX_WORDS, planted[i] % CTX_WORDS);
+      expect_eq("no faults from held state words", uncorrected - u0, 0);
+      check_counters("scrub");
+      check_memory("scrub");
+    endtask
+
+    task automatic test_overrun();
+      wait_round_cycle(100);
+      next_glo = now + 1;
+      cycles(ROUND + 10);
+      glo_period = ROUND;
+      expect_eq("overrun pulses", overrun_pulses, overruns);
+      cycles(2 * ROUND);
+      check_counters("overrun");
+    endtask
+
+    task automatic run();
+      vif.rst_ni <= 0;
+      vif.glo_done <= 0;
+      vif.gps_newest <= 16'($urandom);
+      vif.glo_newest <= 16'($urandom);
+      vif.store <= '0;
+      vif.req <= '0;
+      vif.clear <= '0;
+      vif.cfg <= '0;
+      vif.inject_count = 0;
+      rcycle = ROUND - 1;
+      glo_period = ROUND;
+      next_glo = 40;
+      repeat (3) @(negedge vif.clk_i);
+      vif.rst_ni <= 1;
+      fork
+        forever begin
+          @(negedge vif.clk_i);
+          step();
+        end
+      join_none
+      test_init();
+      test_host_rw();
+      test_arm_checks();
+      test_run_and_commit();
+      test_copy_cutoff();
+      test_single_error();
+      test_double_error();
+      test_lifecycle_events();
+      test_scrub();
+      test_overrun();
+      expect_eq("slot_stop pulses total", stop_pulses, stop_expect);
+      $display("sched unit test: %0d checks, %0d errors", checks, errors);
+      if (errors != 0) $error("sched unit test FAILED");
+      else $display("sched unit test PASSED");
+    endtask
+  endclass
+
+endpackage
