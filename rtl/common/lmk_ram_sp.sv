@@ -18,7 +18,13 @@ module lmk_ram_sp #(
   localparam int unsigned BITS = DEPTH * WIDTH;
 
 `ifdef LMK_SRAM_MACROS
-  if (BITS > 4096) begin : g_macro
+  localparam bit USE_MACRO = BITS > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef LMK_SRAM_MACROS
     localparam int unsigned TILE_W = 64;
     localparam int unsigned TILES = (WIDTH + TILE_W - 1) / TILE_W;
     logic [TILES*TILE_W-1:0] din;
@@ -65,10 +71,8 @@ module lmk_ram_sp #(
     end
 
     assign rdata_o = dout[WIDTH-1:0];
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     // BEHAVIORAL MODEL
     logic [WIDTH-1:0] mem_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
