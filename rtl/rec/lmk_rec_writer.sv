@@ -97,7 +97,9 @@ module lmk_rec_writer
   assign ring_space = issue_next != cfg_i.rd_index;
 
   // One cycle gap between addresses keeps awready out of the issue decision.
-  assign issue = ready_q && cfg_i.enable && !stopped_q && !restart_q && !awvalid_q
+  // The restart pulse itself already blocks issue and publish, as the restart rule takes effect
+  // from the pulse on.
+  assign issue = ready_q && cfg_i.enable && !stopped_q && !restart_q && !cfg_i.restart && !awvalid_q
               && (unissued_q != '0) && (outstanding_q < OUT_W'(MAX_OUTSTANDING)) && ring_space;
 
   assign aw_done = m_axi_awvalid_o && m_axi_awready_i;
@@ -105,7 +107,7 @@ module lmk_rec_writer
   assign w_last_done = w_done && m_axi_wlast_o;
   assign b_done = m_axi_bvalid_i && m_axi_bready_o;
   assign b_okay = m_axi_bresp_i == RESP_OKAY;
-  assign publish = b_done && b_okay && !stopped_q && !restart_q;
+  assign publish = b_done && b_okay && !stopped_q && !restart_q && !cfg_i.restart;
   assign restart_done = restart_q && (outstanding_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

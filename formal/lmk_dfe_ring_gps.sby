@@ -1,0 +1,21 @@
+[options]
+timeout 300
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -G BAND=0 --top lmk_dfe_ring_formal lmk_pkg.sv lmk_ctx_pkg.sv lmk_sched_pkg.sv lmk_sched_seq.sv lmk_dfe_ring.sv lmk_dfe_ring_check.sv lmk_dfe_ring_formal.sv
+prep -top lmk_dfe_ring_formal
+
+[files]
+../rtl/include/lmk_assert.svh
+../rtl/pkg/lmk_pkg.sv
+../rtl/pkg/lmk_ctx_pkg.sv
+../rtl/sched/lmk_sched_pkg.sv
+../rtl/sched/lmk_sched_seq.sv
+../rtl/dfe/lmk_dfe_ring.sv
+lmk_dfe_ring_check.sv
+lmk_dfe_ring_formal.sv

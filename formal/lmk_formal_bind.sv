@@ -1,0 +1,38 @@
+// Binds the formal checkers into the units for simulation.
+module lmk_formal_bind;
+
+  bind lmk_rec lmk_rec_check u_rec_check (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg_i),
+      .next_seq_i(status_o.next_seq),
+      .wr_index_i(status_o.wr_index),
+      .stopped_i (status_o.stopped),
+      .awvalid_i (m_axi_awvalid_o),
+      .awready_i (m_axi_awready_i),
+      .awaddr_i  (m_axi_awaddr_o),
+      .wvalid_i  (m_axi_wvalid_o),
+      .wready_i  (m_axi_wready_i),
+      .wdata_i   (m_axi_wdata_o),
+      .wlast_i   (m_axi_wlast_o),
+      .bvalid_i  (m_axi_bvalid_i),
+      .bready_i  (m_axi_bready_o),
+      .bresp_i   (m_axi_bresp_i)
+  );
+
+  // Bank 0 only, as in the proof
+  bind lmk_sched lmk_sched_check #(
+      .ENGINE(0)
+  ) u_sched_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .glo_done_i  (glo_done_i),
+      .time_i      (time_o),
+      .init_done_i (init_done_o),
+      .overrun_i   (overrun_o),
+      .load_valid_i(load_o[0].valid),
+      .load_slot_i (load_o[0].slot),
+      .life_load_i ({life[36].load, life[24].load, life[12].load, life[0].load})
+  );
+
+endmodule

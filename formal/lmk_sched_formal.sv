@@ -1,0 +1,171 @@
+// Scheduler round timing and one context bank, with the bank's lifecycle, store and agent inputs free.
+module lmk_sched_formal
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_sched_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            glo_done_i,
+    input slot_life_t [SLOTS_PER_BANK-1:0] life_i,
+    input logic                            store_valid_i,
+    input logic       [     PHASE_W-1:0]   store_phase_i,
+    input logic                            store_write_i,
+    input ctx_state_t                      store_state_i,
+    input agent_req_t                      agent_req_i
+);
+
+  `include "lmk_assert.svh"
+
+  // The twelve banks of lmk_sched are one module that differs only in the slot numbers it serves,
+  // so bank 0 stands for all of them. The lifecycle unit, host port and scrubber are replaced by
+  // free inputs, which covers every order in which they can drive the bank.
+  localparam int unsigned ENGINE = 0;
+
+  // UNIT
+  sched_time_t time_now;
+  bank_ctl_t   bank_ctl;
+  logic        init_done;
+  logic        overrun;
+  ctx_load_t   load;
+  agent_rsp_t  agent_rsp;
+  logic [SLOT_W-1:0] store_slot;
+
+  assign store_slot = SLOT_W'(ENGINE) + SLOT_W'(store_phase_i) * SLOT_W'(NUM_ENGINE);
+
+  lmk_sched_seq u_seq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .glo_done_i (glo_done_i),
+      .time_o     (time_now),
+      .bank_ctl_o (bank_ctl),
+      .copy_o     (),
+      .init_done_o(init_done),
+      .overrun_o  (overrun)
+  );
+
+  lmk_sched_bank #(
+      .ENGINE(ENGINE)
+  ) u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctl_i        (bank_ctl),
+      .life_i       (life_i),
+      .load_o       (load),
+      .store_valid_i(store_valid_i),
+      .store_slot_i (store_slot),
+      .store_write_i(store_write_i),
+      .store_state_i(store_state_i),
+      .agent_req_i  (agent_req_i),
+      .agent_rsp_o  (agent_rsp),
+      .err_o        ()
+  );
+
+  // RESET
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // ASSUMPTIONS
+  // The shared agent holds its request until done and addresses this bank.
+  logic       agent_hold_q;
+  agent_req_t agent_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_hold_q <= 1'b0;
+      agent_held_q <= '0;
+    end else begin
+      agent_hold_q <= agent_req_i.valid && !agent_rsp.done;
+      agent_held_q <= agent_req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assume (!agent_hold_q || (agent_req_i == agent_held_q));
+      assume (!agent_req_i.valid || (agent_req_i.engine == ENGINE_W'(ENGINE)));
+      assume (!agent_req_i.valid || init_done);
+    end
+  end
+
+  // CHECKS
+  logic [NUM_PHASE-1:0] life_load;
+
+  always_comb begin
+    for (int unsigned phase = 0; phase < NUM_PHASE; phase++) begin
+      life_load[phase] = life_i[phase].load;
+    end
+  end
+
+  lmk_sched_check #(
+      .ENGINE(ENGINE)
+  ) u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .glo_done_i  (glo_done_i),
+      .time_i      (time_now),
+      .init_done_i (init_done),
+      .overrun_i   (overrun),
+      .load_valid_i(load.valid),
+      .load_slot_i (load.slot),
+      .life_load_i (life_load)
+  );
+
+  // INDUCTION LEMMAS
+  // The unit's counters against the model's, so that the induction starts only from states the
+  // model can reach. A slot of phase p is loaded at round cycle load_point(p).
+  localparam logic [ROUND_W-1:0] LAST_CYCLE = ROUND_W'(ROUND_CYCLES - 1);
+
+  function automatic logic [ROUND_W-1:0] load_point(input logic [PHASE_W-1:0] phase);
+    return {PHASE_W'(phase - 1'b1), CYCLE_W'(LOAD_CYCLE)};
+  endfunction
+
+  logic [ROUND_W-1:0] round;
+  logic [PHASE_W-1:0] phase;
+  logic [CYCLE_W-1:0] cycle;
+  logic               between;  // after the load decision of the phase, before its delivery
+  logic [NUM_PHASE-1:0] loaded_late;
+  logic [NUM_PHASE-1:0] asked_served;
+
+  assign round   = u_check.round_q;
+  assign phase   = round[ROUND_W-1:CYCLE_W];
+  assign cycle   = round[CYCLE_W-1:0];
+  assign between = u_check.active_q && (cycle > CYCLE_W'(LOAD_READ_FIRST))
+                && (cycle < CYCLE_W'(LOAD_CYCLE));
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PHASE; p++) begin
+      loaded_late[p]  = !u_check.active_q || (round == '0) || !u_check.loaded_q[p]
+                     || (round > load_point(PHASE_W'(p)));
+      asked_served[p] = !u_check.active_q || !u_check.asked_q[p] || (round <= load_point(PHASE_W'(p)))
+                     || u_check.loaded_q[p];
+    end
+  end
+
+  `LMK_PROVE(p_lemma_active, u_seq.active_q == u_check.active_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_round, u_seq.round_q == (u_check.active_q ? round : LAST_CYCLE), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_pending, u_seq.pending_q == u_check.pending_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_init, u_seq.init_q == (u_check.init_count_q != 6'd32), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_init_addr, !u_seq.init_q || (u_seq.init_addr_q == u_check.init_count_q[4:0]),
+             clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_init_count, u_check.init_count_q <= 6'd32, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_running, !u_check.active_q || u_seq.started_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_load_valid, !u_bank.load_q.valid || (u_check.active_q
+             && (cycle == CYCLE_W'(LOAD_CYCLE))
+             && (u_bank.load_q.slot == SLOT_W'(ENGINE) + SLOT_W'(PHASE_W'(phase + 1'b1)) * SLOT_W'(NUM_ENGINE))),
+             clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_load_phase, !between || (u_bank.load_phase_q == PHASE_W'(phase + 1'b1)), clk_i,
+             rst_ni)
+  `LMK_PROVE(p_lemma_load_busy, !between || !u_check.asked_q[PHASE_W'(phase + 1'b1)]
+             || u_bank.load_busy_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_loaded_late, &loaded_late, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_asked_served, &asked_served, clk_i, rst_ni)
+
+endmodule
