@@ -26,6 +26,12 @@ test-one:
 elab:
 	$(ELAB_RUN) -f $(TOP_F)
 
+coverage:
+	$(PYTHON) scripts/coverage.py
+
+formal:
+	bash scripts/formal.sh
+
 mutants:
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--unit $(MUTANT_UNITS))
 

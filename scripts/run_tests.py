@@ -11,6 +11,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.path.join(ROOT, "build", "test")
+COVERAGE = os.path.join(BUILD, "coverage")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-j", "2", "--x-assign", "unique", "--x-initial", "unique",
@@ -20,6 +21,7 @@ UNIT_BENCHES = {
     "unit_arb": ("dv/unit/corr/arb.f", "arb_tb"),
     "unit_sched": ("dv/unit/sched/sched.f", "tb"),
     "unit_dfe": ("dv/unit/dfe/dfe.f", "tb_dfe"),
+    "unit_cgen": ("dv/unit/cgen/cgen.f", "tb_cgen"),
 }
 FAIL_PATTERNS = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|\bFATAL\b)", re.IGNORECASE)
 
@@ -101,6 +103,8 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(BUILD, exist_ok=True)
+    if args.coverage:
+        os.makedirs(COVERAGE, exist_ok=True)
     entries = read_list(args.list)
     known = read_known(args.known)
     if args.only:
@@ -109,15 +113,18 @@ def main():
     built = {}
     results = []
     for name, seed, timeout in entries:
-        log = os.path.join(BUILD, f"{name}.log")
+        log = os.path.join(BUILD, f"{name}_{seed}.log")
         ok = False
+        cover = []
+        if args.coverage:
+            cover = [f"+verilator+coverage+file+{os.path.join(COVERAGE, f'{name}_{seed}.dat')}"]
         if name in UNIT_BENCHES:
             flist, top = UNIT_BENCHES[name]
             if name not in built:
                 built[name] = verilate(name, [flist], top, coverage=args.coverage)
             good, binary, blog = built[name]
             if good:
-                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+seed={seed}"], log, timeout)
+                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+seed={seed}", *cover], log, timeout)
                 ok = code == 0 and check_log(log, name, False)
             else:
                 log = blog
@@ -127,7 +134,7 @@ def main():
                                         coverage=args.coverage)
             good, binary, blog = built["top"]
             if good:
-                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+TEST={name}"], log, timeout)
+                code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+TEST={name}", *cover], log, timeout)
                 ok = code == 0 and check_log(log, name, True)
             else:
                 log = blog
