@@ -107,6 +107,8 @@ The load of the next slot uses fixed cycles, and the other clients take the free
 A shared access (read, corrected write-back or host merge) takes three consecutive port cycles and nothing else reaches the bank in between, so it is atomic.
 It starts no earlier than cycle 11 and no later than cycle 63, so it always ends before the next load read on cycle 2.
 It also waits while a load write-back or a store drain is pending.
+The host and the scrubber have one shared access between them, and its owner keeps it until it ends.
+Only the owner sees the end of its access: a request waiting behind the other agent's access is not answered by it, and reaches the bank after it.
 A plain write (commit or arm) takes one port cycle.
 
 Load
@@ -249,6 +251,7 @@ The following properties are written as concurrent assertions for simulation and
 * A slot is loaded at most once per round, and every slot that is loadable on cycle 2 of the phase before its own is loaded on cycle 12.
 * A store names a slot of its own engine (formal) and one that the engine holds.
 * No shared access overlaps a load read, and nothing else reaches the bank during a shared access (formal).
+* The end of a shared access reaches only the agent that owns it.
 * No correction write-back by a read or scrub reaches a state word of a held slot (formal).
 * Initialization writes one address per cycle and ends after 32 cycles.
 * A fault report is pending only on a faulted slot (formal), and an applied or late event only arrives for a pending channel.
@@ -260,4 +263,4 @@ Verification
 The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles and once early for an overrun, plays the twelve engines with a model that answers every load with a store, and drives host requests.
 It checks every cycle of time_o, every load (timing, slot, lifecycle fields, copy bits and all eight words), every response and the status of all slots against its own model written from this section, and it checks the counters and the whole memory image at the end of each test.
 Errors are planted in the bank flops through hierarchical references.
-The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, and an overrun.
+The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, host half writes to idle slots competing with a scrubber at a short interval, load write-backs and store drains in the same banks, and an overrun.

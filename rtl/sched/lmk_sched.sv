@@ -50,6 +50,8 @@ module lmk_sched
   agent_req_t                  scrub_req;
   agent_req_t                  agent_req;
   agent_rsp_t                  agent_rsp;
+  agent_rsp_t                  host_rsp;
+  logic                        scrub_done;
   logic                        agent_busy_q;
   logic                        agent_scrub_q;  // scrubber owns the access in progress
   logic                        agent_last_scrub_q;
@@ -124,7 +126,7 @@ module lmk_sched
       .gps_newest_i    (gps_newest_i),
       .glo_newest_i    (glo_newest_i),
       .agent_req_o     (host_req),
-      .agent_rsp_i     (agent_rsp),
+      .agent_rsp_i     (host_rsp),
       .life_o          (host_life)
   );
 
@@ -135,7 +137,7 @@ module lmk_sched
       .init_done_i (init_done_o),
       .cfg_i       (cfg_i),
       .agent_req_o (scrub_req),
-      .agent_done_i(agent_rsp.done && agent_scrub)
+      .agent_done_i(scrub_done)
   );
 
   // SHARED AGENT
@@ -144,6 +146,15 @@ module lmk_sched
       : (scrub_req.valid && (!host_req.valid || !agent_last_scrub_q));
   assign agent_req = agent_scrub ? scrub_req : host_req;
   assign agent_rsp = bank_rsp[agent_req.engine];
+
+  // The bank's done goes to the owner alone. A host waiting behind a scrub would otherwise take
+  // the scrub's done as its own and answer a write that never reached the bank.
+  always_comb begin
+    host_rsp = agent_rsp;
+    host_rsp.done = agent_rsp.done && !agent_scrub;
+  end
+
+  assign scrub_done = agent_rsp.done && agent_scrub;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -249,6 +260,10 @@ module lmk_sched
   `LMK_ASSERT_KNOWN(a_rsp_valid_known, slot_rsp_o.valid, clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_slot_req_hold, slot_req_i.valid, slot_req_ready_o, slot_req_i, clk_i,
                         rst_ni)
+  `LMK_ASSERT(a_host_done_owned, host_rsp.done |-> $past(agent_req.valid && !agent_scrub), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_scrub_done_owned, scrub_done |-> $past(agent_req.valid && agent_scrub), clk_i,
+              rst_ni)
   `LMK_ASSERT(a_agent_bank_range, agent_req.valid |-> (agent_req.engine < ENGINE_W'(NUM_ENGINE)),
               clk_i, rst_ni)
 

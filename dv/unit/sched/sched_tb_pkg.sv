@@ -7,6 +7,7 @@ package sched_tb_pkg;
   localparam int ROUND = 256;
   localparam int STORE_MIN = 84;  // load to store, cycles
   localparam int STORE_MAX = 127;
+  localparam int LOAD_READ_FIRST = 2;  // first load read cycle of a phase
 
   typedef enum int {
     ENGINE_NORMAL,
@@ -950,6 +951,114 @@ package sched_tb_pkg;
       check_memory("scrub");
     endtask
 
+    // HOST WRITES AGAINST THE SCRUBBER, LOAD FIXES AND STORES
+    // Idle slots share their banks with running slots, so host half writes compete with scrub
+    // accesses, load write-backs and store drains for one port. A few running slots are faulted
+    // first, and each takes a host write while the load that sends its report corrects a word.
+    task automatic test_host_contention();
+      int idle[$];
+      int fault_slots[$];
+      bit engaged_bank[NUM_ENGINE];
+      bit fault_bank[NUM_ENGINE];
+      slot_req_t r;
+      host_op op;
+      foreach (engaged_bank[e]) begin
+        engaged_bank[e] = 0;
+        fault_bank[e]   = 0;
+      end
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (engaged(s)) engaged_bank[engine_of(s)] = 1;
+      end
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        int e = engine_of(s);
+        if (state[s] == SLOT_IDLE && engaged_bank[e]) idle.push_back(s);
+        if (state[s] == SLOT_RUNNING && mode[s] == ENGINE_NORMAL && !fault_bank[e]
+            && fault_slots.size() < 3) begin
+          fault_slots.push_back(s);
+          fault_bank[e] = 1;
+        end
+      end
+      expect_eq("idle slots beside engaged ones", idle.size() >= 8, 1);
+      expect_eq("running slots to fault", fault_slots.size(), 3);
+
+      // host write during the report load
+      // Every writable word carries a single error, so the load's write-backs run past the first
+      // shared cycle. The scrubber is still off, so the host write is the one waiting for them.
+      foreach (fault_slots[i]) begin
+        int s = fault_slots[i];
+        int w = $urandom_range(CTX_CTRL);
+        int load_phase = (s / NUM_ENGINE + NUM_PHASE - 1) % NUM_PHASE;
+        wait_quiet();
+        inject(s, CTX_MODE, 2);
+        read_word(s, CTX_MODE, 1);
+        for (int fix = CTX_PARAM; fix <= CTX_CTRL; fix++) inject(s, fix, 1);
+        wait_round_cycle(load_phase * PHASE_CYCLES + LOAD_READ_FIRST + 2);
+        r = '0;
+        r.op = SLOT_OP_WRITE;
+        r.slot = 6'(s);
+        r.word = 3'(w);
+        r.hi = 1'($urandom);
+        r.strb = 4'($urandom);
+        r.wdata = $urandom;
+        host(r, 0, op);
+        expect_eq($sformatf("slot %0d report sent", s), report[s], 0);
+      end
+
+      // random half writes and reads
+      vif.cfg.scrub_interval <= 16'd1;
+      vif.cfg.scrub_enable   <= 1;
+      for (int n = 0; n < 480; n++) begin
+        int s = idle[$urandom_range(idle.size()-1)];
+        bit quiet = active && rcycle % PHASE_CYCLES >= 20 && rcycle % PHASE_CYCLES < 60;
+        if (n % 24 == 0) vif.cfg.scrub_interval <= 16'($urandom_range(3));
+        if (n % 8 == 0) plant_single(s, $urandom_range(CTX_WORDS - 1));
+        if (n % 8 == 4 && quiet) begin
+          int run = $urandom_range(NUM_SLOT - 1);
+          int words[4] = '{CTX_PARAM, CTX_RATE_A, CTX_RATE_B, CTX_MODE};
+          if (state[run] == SLOT_RUNNING) plant_single(run, words[$urandom_range(3)]);
+        end
+        r = '0;
+        r.slot = 6'(s);
+        r.hi = 1'($urandom);
+        if ($urandom_range(4) == 0) begin
+          r.op   = SLOT_OP_READ;
+          r.word = 3'($urandom_range(CTX_WORDS - 1));
+        end else begin
+          r.op = SLOT_OP_WRITE;
+          r.word = 3'($urandom_range(CTX_CTRL));
+          r.strb = 4'($urandom);
+          r.wdata = $urandom;
+        end
+        host(r, 0, op);
+      end
+      vif.cfg.scrub_enable <= 0;
+      cycles(16);
+
+      // every word back, then clear the double errors through a refused arm
+      foreach (idle[i]) begin
+        for (int w = 0; w < CTX_WORDS; w++) read_word(idle[i], w);
+      end
+      foreach (fault_slots[i]) begin
+        write_word(fault_slots[i], CTX_CTRL, 64'h0);
+        simple_op(SLOT_OP_ARM, fault_slots[i], 1);
+      end
+      cycles(2 * ROUND);
+      check_counters("host contention");
+      check_memory("host contention");
+    endtask
+
+    // Phase cycles 20 to 39, clear of every load read and write-back
+    task automatic wait_quiet();
+      do
+        @(negedge vif.clk_i);
+      while (!(active && rcycle % PHASE_CYCLES >= 20 && rcycle % PHASE_CYCLES < 40));
+    endtask
+
+    // A word already carrying a planted error is left alone, so the model and memory agree
+    function void plant_single(int slot, int word);
+      if (flip[slot][word] == '0) inject(slot, word, 1);
+    endfunction
+
     task automatic test_overrun();
       wait_round_cycle(100);
       next_glo = now + 1;
@@ -990,6 +1099,7 @@ package sched_tb_pkg;
       test_double_error();
       test_lifecycle_events();
       test_scrub();
+      test_host_contention();
       test_overrun();
       expect_eq("slot_stop pulses total", stop_pulses, stop_expect);
       $display("sched unit test: %0d checks, %0d errors", checks, errors);
