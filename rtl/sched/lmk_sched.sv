@@ -145,7 +145,9 @@ module lmk_sched
   assign agent_scrub = agent_busy_q ? agent_scrub_q
       : (scrub_req.valid && (!host_req.valid || !agent_last_scrub_q));
   assign agent_req = agent_scrub ? scrub_req : host_req;
-  assign agent_rsp = bank_rsp[agent_req.engine];
+  // An idle request can carry the engine number of a refused slot, which lies past the banks.
+  assign agent_rsp = (agent_req.valid && (agent_req.engine < ENGINE_W'(NUM_ENGINE)))
+      ? bank_rsp[agent_req.engine] : '0;
 
   // The bank's done goes to the owner alone. A host waiting behind a scrub would otherwise take
   // the scrub's done as its own and answer a write that never reached the bank.
