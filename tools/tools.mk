@@ -1,7 +1,7 @@
 # Commands of the team's tools. Everything outside tools/ refers to these variables only.
 
 # SIMULATOR
-SIM_RUN := poppy sim
+SIM_RUN := poppy sim --timescale 1ns/1ps
 SIM_SEED_OPT = --seed $(1)
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module lmk_top
 
