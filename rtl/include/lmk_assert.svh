@@ -4,9 +4,10 @@
 
 `ifndef SYNTHESIS
 
-// Concurrent property, disabled in reset
+// Concurrent property, disabled in reset and on the edge that releases it. The released reset
+// rises on a clock edge, where the flops still see it low, so that edge is not checked.
 `define LMK_ASSERT(name, prop, clk, rst_n) \
-  name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+  name: assert property (@(posedge clk) disable iff (!(rst_n)) ($past(rst_n) |-> (prop))) \
     else $error("assertion %m failed");
 
 // Signal known outside reset
@@ -17,7 +18,7 @@
 // Valid held with stable payload until ready
 `define LMK_ASSERT_HANDSHAKE(name, valid, ready, payload, clk, rst_n) \
   name: assert property (@(posedge clk) disable iff (!(rst_n)) \
-    ((valid) && !(ready)) |=> ((valid) && $stable(payload))) \
+    ($past(rst_n) && (valid) && !(ready)) |=> ((valid) && $stable(payload))) \
     else $error("assertion %m failed: handshake dropped or changed");
 
 `define LMK_COVER(name, prop, clk, rst_n) \
