@@ -51,6 +51,7 @@ class lmk_sys_tests;
       "sys_reg_reset": sys_reg_reset(env);
       "sys_reg_rw_random": sys_reg_rw_random(env);
       "sys_init_first_access": sys_init_first_access(env);
+      "sys_sample_counter": sys_sample_counter(env);
       "sys_ring_full": sys_ring_full(env);
       "sys_axi_error": sys_axi_error(env);
       "sys_axi_backpressure": sys_axi_backpressure(env);
@@ -147,20 +148,36 @@ class lmk_sys_tests;
     return 1'b0;
   endfunction
 
+  // Registers outside the slot windows, and slot STATUS and FLAGS, answer two cycles after the
+  // last handshake
+  static function bit fixed_time(bit [15:0] addr);
+    return addr < 16'h1000 || addr >= 16'h2800 || (addr[6:0] == 7'h44 || addr[6:0] == 7'h48);
+  endfunction
+
   static task expect_read(lmk_env env, bit [15:0] addr, bit [31:0] value, string what);
     bit [31:0] data;
     bit [1:0] resp;
     env.axil.read(addr, data, resp);
     lmk_check(resp == RESP_OKAY && data == value,
               $sformatf("%s: read %h gave %h resp %0d, expected %h", what, addr, data, resp, value));
+    if (fixed_time(addr))
+      lmk_check(env.axil.last_r_cycle == env.axil.last_ar_cycle + 2,
+                $sformatf("%s: RVALID %0d cycles after ARVALID handshake, expected 2", what,
+                          env.axil.last_r_cycle - env.axil.last_ar_cycle));
   endtask
 
   static task expect_write(lmk_env env, bit [15:0] addr, bit [31:0] value, bit [1:0] want,
                            string what, bit [3:0] strb = 4'hF);
     bit [1:0] resp;
+    longint unsigned last;
     env.axil.write(addr, value, resp, strb);
     lmk_check(resp == want, $sformatf("%s: write %h = %h strobes %h answered %0d, expected %0d",
                                       what, addr, value, strb, resp, want));
+    last = (env.axil.last_aw_cycle > env.axil.last_w_cycle) ? env.axil.last_aw_cycle : env.axil.last_w_cycle;
+    if (fixed_time(addr))
+      lmk_check(env.axil.last_b_cycle == last + 2,
+                $sformatf("%s: BVALID %0d cycles after the last handshake, expected 2", what,
+                          env.axil.last_b_cycle - last));
   endtask
 
   static task bring_up(lmk_env env, lmk_strobe_log log = null);
@@ -255,6 +272,7 @@ class lmk_sys_tests;
     expect_write(env, env.host.slot_addr(3, 32'h40), 32'h0, RESP_SLVERR, "slot CTRL of no bit");
     expect_write(env, env.host.slot_addr(3, 32'h40), 32'h5, RESP_SLVERR, "slot CTRL of two bits");
     expect_write(env, env.host.slot_addr(3, 32'h40), 32'h11, RESP_SLVERR, "slot CTRL bit 4");
+    expect_write(env, env.host.slot_addr(3, 32'h40), 32'h2, RESP_SLVERR, "slot CTRL with lane 0 off", 4'b1110);
     expect_write(env, env.host.slot_addr(3, 32'h40), 32'h4, RESP_SLVERR, "commit into an idle slot");
     expect_write(env, env.host.slot_addr(3, 32'h40), 32'h2, RESP_OKAY, "disable of an idle slot");
     expect_read(env, env.host.slot_addr(3, 32'h48), 32'h8, "refused flag after a refused commit");
@@ -325,6 +343,39 @@ class lmk_sys_tests;
     end
     foreach (rw[k]) expect_read(env, rw[k].addr, shadow[rw[k].addr], rw[k].name);
 
+    // A write and a read of one register ready together: the read returns the value written
+    env.axil.delay_percent = 0;
+    begin
+      int unsigned together = 0;
+      repeat (40) begin
+        lmk_reg_entry entry = rw[$urandom_range(rw.size() - 1)];
+        bit [31:0] value = ($urandom & entry.mask) | entry.minimum;
+        bit [31:0] old_value = shadow[entry.addr];
+        bit [31:0] data;
+        bit [1:0] wresp;
+        bit [1:0] rresp;
+        longint unsigned write_ready;
+        fork
+          env.axil.write(entry.addr, value, wresp);
+          env.axil.read(entry.addr, data, rresp);
+        join
+        shadow[entry.addr] = value & entry.mask;
+        write_ready = (env.axil.last_aw_cycle > env.axil.last_w_cycle) ? env.axil.last_aw_cycle
+                                                                       : env.axil.last_w_cycle;
+        if (write_ready == env.axil.last_ar_cycle) begin
+          together++;
+          lmk_check(data == shadow[entry.addr],
+                    $sformatf("%s: read ready with the write returned %h, expected the new value %h",
+                              entry.name, data, shadow[entry.addr]));
+        end else if (write_ready > env.axil.last_ar_cycle) begin
+          lmk_check(data == old_value, $sformatf("%s: read ahead of the write returned %h, expected %h",
+                                                 entry.name, data, old_value));
+        end
+      end
+      $display("write and read ready on the same cycle %0d times of 40", together);
+      lmk_check(together > 0, "no write and read became ready on the same cycle");
+    end
+
     // Slot context words 0 to 4 of idle slots
     begin
       bit [63:0] words[int];
@@ -345,6 +396,35 @@ class lmk_sys_tests;
       end
     end
     report(env, "sys_reg_rw_random", start);
+  endtask
+
+  static task sys_sample_counter(lmk_env env);
+    longint unsigned start;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 100_000;
+    start = env.cycle();
+
+    // SAMPLE_LO against the strobes, released from both strobe phases
+    for (int cycles = 5; cycles <= 6; cycles++) begin
+      lmk_strobe_log log = new();
+      env.fe.listeners.delete();
+      env.fe.add_listener(log);
+      env.reset(cycles);
+      env.wait_init();
+      for (int gap = 0; gap < 4; gap++) begin
+        env.wait_cycles(10 + gap);
+        env.axil.read(R_SAMPLE_LO, data, resp);
+        lmk_check(data == 32'(log.sample_count(env.axil.last_ar_cycle + 1)),
+                  $sformatf("SAMPLE_LO %0d read in cycle time %0d after a reset of %0d cycles, expected %0d",
+                            data, log.cycle_time(env.axil.last_ar_cycle + 1), cycles,
+                            log.sample_count(env.axil.last_ar_cycle + 1)));
+      end
+      expect_read(env, R_SAMPLE_HI, 0, "SAMPLE_HI");
+    end
+    env.fe.listeners.delete();
+    report(env, "sys_sample_counter", start);
   endtask
 
   static task sys_init_first_access(lmk_env env);
@@ -779,8 +859,27 @@ class lmk_sys_tests;
       @(posedge env.tb.clk);
       lmk_check(!env.tb.pps, "pps_o high with a width of 0");
     end
+    env.host.write(R_PPS_CTRL, 0);
+    env.wait_cycles(2);
+    lmk_check(!env.tb.pps, "pps_o high after disable");
+
+    // An edge while the pulse is high restarts the width, so the output stays high
+    edge_time = log.cycle_time(env.cycle()) + 401;
+    env.host.write(R_PPS_TIME_LO, edge_time[31:0]);
+    env.host.write(R_PPS_TIME_HI, edge_time[63:32]);
+    env.host.write(R_PPS_WIDTH, 1500);
+    env.host.write(R_PPS_CTRL, 1);
+    bad = 0;
+    repeat (4000) begin
+      longint unsigned t;
+      @(posedge env.tb.clk);
+      t = log.cycle_time(env.cycle());
+      if (env.tb.pps != (t > edge_time)) bad++;
+    end
+    lmk_check(bad == 0, $sformatf("pps_o wrong in %0d cycles with the width above the period", bad));
     env.host.write(R_PPS_WIDTH, 5000);
     env.host.write(R_PPS_CTRL, 0);
+    env.wait_cycles(2);
     repeat (2100) begin
       @(posedge env.tb.clk);
       lmk_check(!env.tb.pps, "pps_o high while disabled");
@@ -807,13 +906,16 @@ class lmk_sys_tests;
     env.host.setup_ring(32'h0060_0000, 64);
     env.host.write(R_IRQ_ENABLE, 32'h2002);
 
-    // Software TIC
-    env.host.write(R_TIC_CTRL, 32'h2);
-    n = log.sample_count(env.axil.last_b_cycle);
-    want_t.push_back(4 * ((n + 8 + 3) / 4));
-    want_flags.push_back(2'b10);
-    env.wait_cycles(1700);
-    expect_read(env, R_TIC_NUMBER, 1, "TIC_NUMBER after a software TIC");
+    // Software TICs from every strobe phase
+    for (int k = 0; k < 4; k++) begin
+      env.wait_cycles(k);
+      env.host.write(R_TIC_CTRL, 32'h2);
+      n = log.sample_count(env.axil.last_b_cycle);
+      want_t.push_back(4 * ((n + 8 + 3) / 4));
+      want_flags.push_back(2'b10);
+      env.wait_cycles(1700);
+    end
+    expect_read(env, R_TIC_NUMBER, 4, "TIC_NUMBER after four software TICs");
     env.axil.read(R_IRQ_STATUS, data, resp);
     lmk_check(data[1], "IRQ_STATUS.TIC clear after a TIC closed");
     lmk_check(env.tb.irq[1], "line 1 low after a TIC closed");
@@ -844,7 +946,7 @@ class lmk_sys_tests;
       else lmk_fail($sformatf("unexpected record %s", recs[k].sprint()));
     end
     check_order(recs, "TIC records");
-    lmk_check(tics.size() == 4, $sformatf("%0d TIC records, expected 4", tics.size()));
+    lmk_check(tics.size() == 7, $sformatf("%0d TIC records, expected 7", tics.size()));
     foreach (tics[k]) begin
       if (k >= want_t.size()) break;
       lmk_check(tics[k].slot == 8'hFF && 32'(tics[k].aux) == k + 1 && tics[k].time_ == want_t[k][47:0] &&
@@ -853,18 +955,41 @@ class lmk_sys_tests;
                           want_flags[k]));
       for (int w = 2; w < 6; w++)
         lmk_check(tics[k].word[w] == 0, $sformatf("TIC %0d mask word %0d is %h", k + 1, w, tics[k].word[w]));
-      lmk_check(tics[k].word[6][15:0] == ((k >= 2) ? 1 : 0),
+      lmk_check(tics[k].word[6][15:0] == ((k >= 5) ? 1 : 0),
                 $sformatf("TIC %0d skipped count %0d", k + 1, tics[k].word[6][15:0]));
     end
     lmk_check(errors.size() == 1 && errors[0].aux == ERR_TIC_SKIPPED && errors[0].word[0] == 1,
               $sformatf("%0d error records, expected one TIC_SKIPPED", errors.size()));
     expect_read(env, R_TIC_SKIPPED, 1, "TIC_SKIPPED");
-    expect_read(env, R_TIC_NUMBER, 4, "TIC_NUMBER");
+    expect_read(env, R_TIC_NUMBER, 7, "TIC_NUMBER");
     env.axil.read(R_IRQ_STATUS, data, resp);
     lmk_check(data[13] && data[1], $sformatf("IRQ_STATUS %h, expected TIC and TIC_SKIP", data));
     lmk_check(env.tb.irq[3], "line 3 low after a skipped TIC");
     expect_write(env, R_TIC_PERIOD, 39996, RESP_SLVERR, "TIC_PERIOD below the minimum");
     expect_read(env, R_TIC_PERIOD, 40000, "TIC_PERIOD after a refused write");
+
+    // A periodic and a requested TIC due on the same strobe are one TIC
+    begin
+      lmk_record last[$];
+      longint unsigned due;
+      due = 4 * ((log.sample_count(env.cycle()) + 1000) / 4);
+      env.host.write(R_TIC_FIRST_LO, due[31:0]);
+      env.host.write(R_TIC_FIRST_HI, due[63:32]);
+      env.host.write(R_TIC_CTRL, 32'h1);
+      while (log.sample_count(env.cycle()) < due - 11) @(posedge env.tb.clk);
+      env.host.write(R_TIC_CTRL, 32'h3);
+      n = log.sample_count(env.axil.last_b_cycle);
+      lmk_check(4 * ((n + 8 + 3) / 4) == due,
+                $sformatf("request in sample %0d does not fall on the periodic TIC %0d", n, due));
+      env.wait_cycles(1700);
+      env.host.write(R_TIC_CTRL, 32'h0);
+      env.host.drain(last);
+      lmk_check(last.size() == 1, $sformatf("%0d records for a coinciding TIC, expected 1", last.size()));
+      if (last.size() > 0)
+        lmk_check(last[0].type_ == REC_TIC && last[0].aux == 16'd8 && last[0].word64(0) == due &&
+                  last[0].flags == 16'h3,
+                  $sformatf("coinciding TIC: %s, expected TIC 8 at %0d with flags 3", last[0].sprint(), due));
+    end
     report(env, "sys_tic", start);
   endtask
 
@@ -926,32 +1051,35 @@ class lmk_sys_tests;
     // Tag queue limit: an edge on each input every second cycle outruns the record intake
     env.host.write(R_EVENT_CTRL, 32'h000000F3);
     begin
-      int unsigned count_before;
       int unsigned missed;
+      int unsigned events;
+      int unsigned pulses;
       lmk_record extra[$];
-      lmk_record errors[$];
-      env.axil.read(R_REC_NEXT_SEQ, data, resp);
-      count_before = data;
       for (int k = 0; k < 20; k++) begin
         @(posedge env.tb.clk);
         env.tb.events <= ~env.tb.events;
         env.wait_cycles(1);
       end
-      env.wait_cycles(100);
+      repeat (4) begin
+        env.wait_cycles(100);
+        env.host.drain(extra);
+      end
       env.axil.read(R_EVENT0_MISSED, data, resp);
       missed = data;
       env.axil.read(R_EVENT1_MISSED, data, resp);
       missed += data;
-      env.host.drain(extra);
-      foreach (extra[k]) if (extra[k].type_ == REC_ERROR) errors.push_back(extra[k]);
-      env.axil.read(R_REC_NEXT_SEQ, data, resp);
-      lmk_check(data - count_before - errors.size() + missed == 40,
-                $sformatf("%0d event records and %0d missed of 40 edges", data - count_before - errors.size(),
-                          missed));
+      foreach (extra[k]) begin
+        if (extra[k].type_ == REC_EVENT) events++;
+        else if (extra[k].type_ == REC_ERROR && extra[k].aux == ERR_EVENT_MISSED) pulses += extra[k].word[0];
+        else lmk_fail($sformatf("unexpected record %s", extra[k].sprint()));
+      end
+      check_order(extra, "events at the queue limit");
+      lmk_check(events + missed == 40, $sformatf("%0d event records and %0d missed of 40 edges", events,
+                                                 missed));
       lmk_check(missed > 0, "no event missed with edges every cycle");
-      lmk_check(errors.size() >= 1 && errors[0].aux == ERR_EVENT_MISSED,
-                $sformatf("%0d error records after missed events", errors.size()));
-      $display("edges every cycle: %0d missed", missed);
+      lmk_check(pulses >= 1 && pulses <= missed,
+                $sformatf("error records count %0d missed events of %0d", pulses, missed));
+      $display("edges every cycle: %0d records, %0d missed, %0d in error records", events, missed, pulses);
     end
     env.axil.read(R_IRQ_STATUS, data, resp);
     lmk_check(data[14] && env.tb.irq[3], $sformatf("IRQ_STATUS %h, EVENT_MISS or line 3 clear", data));
@@ -984,7 +1112,10 @@ class lmk_sys_tests;
     lmk_check(data[8], $sformatf("IRQ_STATUS %h without STROBE", data));
     lmk_check(env.tb.irq[3], "error line low after a strobe mismatch");
     env.host.write(R_STROBE_ERR, 32'h4);
-    env.host.write(R_IRQ_STATUS, 32'h0100);
+    expect_write(env, R_IRQ_STATUS, 32'h0100, RESP_OKAY, "W1C with lane 1 off", 4'b1101);
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[8], "IRQ_STATUS.STROBE cleared through a lane whose strobe was low");
+    expect_write(env, R_IRQ_STATUS, 32'h0100, RESP_OKAY, "W1C with lane 1 on", 4'b0010);
     env.wait_cycles(5);
     expect_read(env, R_STROBE_ERR, 0, "STROBE_ERR after clearing");
     lmk_check(!env.tb.irq[3], "error line high after clearing");
@@ -1002,6 +1133,24 @@ class lmk_sys_tests;
     env.wait_cycles(20);
     env.fe.late_antenna = -1;
     expect_read(env, R_STROBE_ERR, 32'h1, "STROBE_ERR of antenna 0 against master 1");
+
+    // Strobe stuck high for 70 cycles: the next GLONASS block completes inside a running round
+    begin
+      bit [31:0] overruns;
+      env.host.write(R_STROBE_ERR, 32'hF);
+      env.host.write(R_IRQ_STATUS, 32'h7F7F);
+      env.host.write(R_IRQ_ENABLE, 32'h0200);
+      env.axil.read(R_RING_OVERRUNS, overruns, resp);
+      lmk_check(overruns == 0, $sformatf("RING_OVERRUNS %0d before the stuck strobe", overruns));
+      env.fe.stick(70);
+      env.wait_cycles(1200);
+      env.axil.read(R_RING_OVERRUNS, overruns, resp);
+      lmk_check(overruns >= 1, "no ring overrun counted after a strobe stuck high for 70 cycles");
+      env.axil.read(R_IRQ_STATUS, data, resp);
+      lmk_check(data[9] && env.tb.irq[3], $sformatf("IRQ_STATUS %h, OVERRUN or line 3 clear", data));
+      expect_read(env, R_STROBE_ERR, 0, "STROBE_ERR after a stuck strobe on all antennas");
+      $display("stuck strobe: %0d ring overruns", overruns);
+    end
     report(env, "sys_strobe_mismatch", start);
   endtask
 

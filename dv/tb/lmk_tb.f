@@ -1,0 +1,10 @@
++incdir+dv/tb
++incdir+dv/tests
++incdir+dv/model
+dv/tb/lmk_tb_if.sv
+dv/tb/lmk_axil_if.sv
+dv/tb/lmk_axi_if.sv
+dv/tb/lmk_env_pkg.sv
+dv/model/lmk_model_pkg.sv
+dv/tests/lmk_tests_pkg.sv
+dv/tb/tb_top.sv
