@@ -159,6 +159,10 @@ module lmk_cgen
   end
 
   // STAGE 1: CAPTURE
+  // The valid bit of the granted request is not needed, grant_any stands for it
+  // verilator lint_off UNUSEDSIGNAL
+  cgen_req_t                  granted_req;
+  // verilator lint_on UNUSEDSIGNAL
   band_e                      granted_band;
   logic         [  PRN_W-1:0] granted_prn;
   logic         [ CHIP_W-1:0] granted_chip;
@@ -168,9 +172,10 @@ module lmk_cgen
   stage_state_t               state_d      [3];
   stage_state_t               state_q      [3];
 
-  assign granted_band = req_i[grant_port].band;
-  assign granted_prn  = req_i[grant_port].prn;
-  assign granted_chip = req_i[grant_port].chip;
+  assign granted_req  = (grant_port < CGEN_REQ_W'(CGEN_REQ)) ? req_i[grant_port] : '0;
+  assign granted_band = granted_req.band;
+  assign granted_prn  = granted_req.prn;
+  assign granted_chip = granted_req.chip;
   assign granted_taps = g2_taps(granted_prn);
 
   always_comb begin
@@ -277,6 +282,7 @@ module lmk_cgen
                                         rsp_o[3].valid, rsp_o[2].valid, rsp_o[1].valid,
                                         rsp_o[0].valid}), clk_i, rst_ni)
   `LMK_ASSERT(PointerInRange, pointer_q < CGEN_REQ_W'(CGEN_REQ), clk_i, rst_ni)
+  `LMK_ASSERT(GrantInRange, grant_port < CGEN_REQ_W'(CGEN_REQ), clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(GrantKnown, gnt_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(ResponseKnown, rsp_o, clk_i, rst_ni)
 

@@ -35,9 +35,12 @@ module lmk_dump_arb
       if (index >= (ENGINE_W + 1)'(NUM_ENGINE)) begin
         index = index - (ENGINE_W + 1)'(NUM_ENGINE);
       end
-      if (!found && request[index[ENGINE_W-1:0]]) begin
-        found  = 1'b1;
-        winner = index[ENGINE_W-1:0];
+      // Skip an index past the last engine, which a pointer out of range would give
+      if (index[ENGINE_W-1:0] < ENGINE_W'(NUM_ENGINE)) begin
+        if (!found && request[index[ENGINE_W-1:0]]) begin
+          found  = 1'b1;
+          winner = index[ENGINE_W-1:0];
+        end
       end
     end
   end
@@ -58,7 +61,7 @@ module lmk_dump_arb
       pointer_q <= '0;
     end else begin
       if (take) begin
-        out_q <= dump_i[winner];
+        out_q <= (winner < ENGINE_W'(NUM_ENGINE)) ? dump_i[winner] : '0;
         pointer_q <= (winner == ENGINE_W'(NUM_ENGINE - 1)) ? '0 : winner + 1'b1;
       end else if (dump_ready_i) begin
         out_q.valid <= 1'b0;
@@ -73,6 +76,7 @@ module lmk_dump_arb
   `LMK_ASSERT(one_grant, $onehot0(dump_ready_o), clk_i, rst_ni)
   `LMK_ASSERT(grant_requested, (dump_ready_o & ~request) == '0, clk_i, rst_ni)
   `LMK_ASSERT(pointer_range, pointer_q < ENGINE_W'(NUM_ENGINE), clk_i, rst_ni)
+  `LMK_ASSERT(winner_range, take |-> (winner < ENGINE_W'(NUM_ENGINE)), clk_i, rst_ni)
   `LMK_COVER(cover_all_waiting, &request, clk_i, rst_ni)
 
 endmodule

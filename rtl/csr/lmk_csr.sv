@@ -194,7 +194,7 @@ module lmk_csr
   reg_data_t    status_word;
   reg_data_t    flags_word;
 
-  assign selected_status = slot_status_i[slot];
+  assign selected_status = (slot < SLOT_W'(NUM_SLOT)) ? slot_status_i[slot] : '0;
 
   always_comb begin
     status_word = '0;
@@ -482,6 +482,9 @@ module lmk_csr
               slot_rsp_i.valid && request_write_q |=> s_axil_bvalid_o && !$past(s_axil_bvalid_o),
               clk_i, rst_ni)
   `LMK_ASSERT(a_one_start, !(write_start && read_start), clk_i, rst_ni)
+  `LMK_ASSERT(a_slot_range, in_slots |-> (slot < SLOT_W'(NUM_SLOT)), clk_i, rst_ni)
+  `LMK_ASSERT(a_slot_req_range, slot_req_o.valid |-> (slot_req_o.slot < SLOT_W'(NUM_SLOT)), clk_i,
+              rst_ni)
   `LMK_ASSERT(a_b_only_when_busy, s_axil_bvalid_o |-> write_busy_q, clk_i, rst_ni)
   `LMK_ASSERT(a_r_only_when_busy, s_axil_rvalid_o |-> read_busy_q, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_ready_known, {s_axil_awready_o, s_axil_wready_o, s_axil_arready_o}, clk_i,

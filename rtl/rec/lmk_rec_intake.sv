@@ -126,9 +126,12 @@ module lmk_rec_intake
       if (index >= NUM_SOURCE) begin
         index = index - NUM_SOURCE;
       end
-      if (!source_any && request[index]) begin
-        source_any  = 1'b1;
-        source_pick = 2'(index);
+      // Check the index before the read so that synthesis sees it bounded
+      if (index < NUM_SOURCE) begin
+        if (!source_any && request[index]) begin
+          source_any  = 1'b1;
+          source_pick = 2'(index);
+        end
       end
     end
   end
@@ -284,6 +287,7 @@ module lmk_rec_intake
   `LMK_ASSERT(a_fifo_no_underflow, !(free_i && (count_q == '0) && !store), clk_i, rst_ni)
   `LMK_ASSERT(a_rows_in_pairs, !(row0_q && row1_q), clk_i, rst_ni)
   `LMK_ASSERT(a_error_no_saturation, (error_i & saturated) == '0, clk_i, rst_ni)
+  `LMK_ASSERT(a_turn_range, int'(source_turn_q) < NUM_SOURCE, clk_i, rst_ni)
   `LMK_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
   `LMK_ASSERT(a_image_layout, IMAGE_W == $bits(image_t), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_dump_handshake, dump_i.valid, dump_ready_o, dump_i, clk_i, rst_ni)

@@ -146,8 +146,8 @@ module lmk_sched
       : (scrub_req.valid && (!host_req.valid || !agent_last_scrub_q));
   assign agent_req = agent_scrub ? scrub_req : host_req;
   // An idle request can carry the engine number of a refused slot, which lies past the banks.
-  assign agent_rsp = (agent_req.valid && (agent_req.engine < ENGINE_W'(NUM_ENGINE)))
-      ? bank_rsp[agent_req.engine] : '0;
+  assign agent_rsp = agent_req.valid
+      ? ((agent_req.engine < ENGINE_W'(NUM_ENGINE)) ? bank_rsp[agent_req.engine] : '0) : '0;
 
   // The bank's done goes to the owner alone. A host waiting behind a scrub would otherwise take
   // the scrub's done as its own and answer a write that never reached the bank.

@@ -68,7 +68,7 @@ module lmk_sched_host
 
   // SLOT LOOKUP
   assign slot_ok = (req_q.slot < SLOT_W'(NUM_SLOT));
-  assign life = slot_ok ? life_i[req_q.slot] : '0;
+  assign life = (req_q.slot < SLOT_W'(NUM_SLOT)) ? life_i[req_q.slot] : '0;
   assign at_rest = (life.state == SLOT_IDLE) || ((life.state == SLOT_FAULTED) && !life.fault_report);
   assign engaged = (life.state == SLOT_ARMED) || (life.state == SLOT_RUNNING);
 

@@ -167,9 +167,12 @@ module lmk_tbase
       if (index >= NUM_EVENT) begin
         index = index - NUM_EVENT;
       end
-      if (!event_any && tag_valid[index]) begin
-        event_any  = 1'b1;
-        event_pick = EVENT_W'(index);
+      // Check the index before the read so that synthesis sees it bounded
+      if (index < NUM_EVENT) begin
+        if (!event_any && tag_valid[index]) begin
+          event_any  = 1'b1;
+          event_pick = EVENT_W'(index);
+        end
       end
     end
   end
@@ -407,6 +410,7 @@ module lmk_tbase
   `LMK_ASSERT_KNOWN(a_tic_known, tic_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_pps_known, pps_o, clk_i, rst_ni)
   `LMK_ASSERT(a_tic_aligned, !active_q || (tic_sample_q[1:0] == 2'b00), clk_i, rst_ni)
+  `LMK_ASSERT(a_turn_range, int'(turn_q) < NUM_EVENT, clk_i, rst_ni)
   `LMK_ASSERT(a_one_take, $onehot0({take_meas, take_tic, take_event}), clk_i, rst_ni)
   `LMK_ASSERT(a_window_bound, window_q <= WINDOW_W'(TIC_WINDOW), clk_i, rst_ni)
   `LMK_ASSERT(a_latch_once, !(take_meas && latched_q[latch_i.slot]), clk_i, rst_ni)
