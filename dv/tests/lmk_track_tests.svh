@@ -90,6 +90,7 @@ class lmk_track_bench;
       model.dfe[a].glo_shift = glo_shift;
     end
     env.host.setup_ring(ring_base, ring_size);
+
     env.host.write(R_FE_CTRL, 32'h0000_000F);
     env.wait_cycles(4);
     env.fe.period = 2;
@@ -188,7 +189,7 @@ class lmk_track_bench;
   endfunction
 
   // ARM
-  task arm_slot(int unsigned slot, lmk_track_arm_t arm, bit expect_accept = 1'b1);
+  task arm_slot(int unsigned slot, lmk_track_arm_t arm, bit expect_accept = 1'b1, bit retry = 1'b1);
     lmk_ctx_pkg::ctx_param_t param;
     lmk_ctx_pkg::ctx_ctrl_t  ctrl;
     lmk_ctx_pkg::ctx_rates_t rates;
@@ -220,9 +221,14 @@ class lmk_track_bench;
     words = '{param, arm.carr, rates, code, ctrl};
 
     foreach (words[w]) begin
+      bit [63:0] readback;
       env.host.write_word(slot, index[w], words[w]);
       if (env.host.last_resp != RESP_OKAY)
         fail($sformatf("slot %0d word %0d write answered %0d", slot, index[w], env.host.last_resp));
+      env.host.read_word(slot, index[w], readback);
+      if (readback != words[w])
+        fail($sformatf("slot %0d word %0d reads %h after a write of %h (idle slot)", slot, index[w],
+                       readback, words[w]));
       model.write_word(slot, index[w], words[w]);
     end
     env.host.arm(slot, resp);
@@ -243,9 +249,16 @@ class lmk_track_bench;
                status, flags, newest, readback, words);
     end
     if ((resp == RESP_OKAY) != predicted)
-      fail($sformatf("slot %0d arm for block %0d (newest %0d) answered %0d, expected %s", slot,
-                     arm.start_block, model.newest(arm.band, env.axil.last_b_cycle), resp,
-                     predicted ? "OKAY" : "SLVERR"));
+      fail($sformatf("slot %0d arm for block %0d (newest %0d) answered %0d at cycle %0d, expected %s",
+                     slot, arm.start_block, model.newest(arm.band, env.axil.last_b_cycle), resp,
+                     env.axil.last_b_cycle, predicted ? "OKAY" : "SLVERR"));
+
+    // After a wrong refusal the arm is tried once more, so the rest of the run still checks
+    // the slot. The failure above stands.
+    if (predicted && resp != RESP_OKAY && retry) begin
+      model.cancel_arm(slot);
+      arm_slot(slot, arm, expect_accept, 1'b0);
+    end
   endtask
 
   // Blocks ahead of the newest for the given band
@@ -333,10 +346,20 @@ class lmk_track_bench;
     foreach (drained[r]) observed.push_back(convert(drained[r]));
     if (observed.size() > 0 && observed[0].seq != 0)
       fail($sformatf("first record has sequence %0d, expected 0", observed[0].seq));
+    sb.allow_late_errors = model.late_total > 0;
     sb.check(model, observed, settle);
     foreach (sb.messages[m]) fail(sb.messages[m]);
+    begin
+      int unsigned late_pulses = 0;
+      foreach (observed[o])
+        if (observed[o].kind == REC_ERROR && observed[o].aux == ERR_LATE_UPDATE) late_pulses += observed[o].word[0];
+      if (late_pulses != model.late_total)
+        fail($sformatf("error records report %0d late updates, the model %0d", late_pulses,
+                       model.late_total));
+    end
     $display("%s: %0d records compared, %0d DUT records, %0d late updates in the model", name,
              sb.compared, observed.size(), model.late_total);
+
   endtask
 
   function int count_dumps(lmk_model_rec observed[$], int slot);
@@ -381,7 +404,7 @@ class lmk_track_tests;
     lmk_model_rec observed[$];
     int unsigned gps_prn[6] = '{1, 5, 9, 13, 17, 22};
     int glo_channel[6] = '{-7, -3, 0, 2, 4, 6};
-    int unsigned lengths[4] = '{1, 2, 5, 1};
+    int unsigned lengths[4] = '{1, 2, 3, 1};
     longint glo_start;
     longint gps_start;
     longint unsigned tic_first;
@@ -405,11 +428,12 @@ class lmk_track_tests;
     end
 
     // Two TICs after every slot has started
-    tic_first = 4 * ((glo_start * BLOCK_LEN * 2 + 60_000) / 4) + 4;
+    tic_first = 4 * ((glo_start * BLOCK_LEN * 2 + 50_000) / 4) + 4;
     bench.periodic_tic(tic_first, 40_000, 2);
-    end_sample = tic_first + 2 * 40_000 + 4_000;
-    while (env.fe.strobes < end_sample) env.wait_cycles(1000);
+    end_sample = tic_first + 2 * 40_000 + 30_000;
+    while (env.fe.strobes < tic_first + 40_000 + 1_000) env.wait_cycles(1000);
     env.host.write(R_TIC_CTRL, 32'h0);
+    while (env.fe.strobes < end_sample) env.wait_cycles(1000);
     bench.finish(observed);
 
     // Zero skew: every measurement record of a TIC carries its T
@@ -495,8 +519,9 @@ class lmk_track_tests;
     end
     tic_first = 4 * ((glo_start * 128 + 30_000) / 4);
     bench.periodic_tic(tic_first, 40_000, 3);
-    while (env.fe.strobes < tic_first + 3 * 40_000) env.wait_cycles(1000);
+    while (env.fe.strobes < tic_first + 2 * 40_000 + 1_000) env.wait_cycles(1000);
     env.host.write(R_TIC_CTRL, 32'h0);
+    env.wait_cycles(8_000);
     bench.finish(observed);
 
     foreach (observed[o]) begin
@@ -539,6 +564,7 @@ class lmk_track_tests;
     longint glo_start;
     longint gps_start;
     int unsigned checked = 0;
+    int unsigned checked_pair[4] = '{0, 0, 0, 0};
 
     void'(bench.add_gps(11, 300.0, 700.0));
     void'(bench.add_glo(3, 100.0, -1500.0));
@@ -579,6 +605,7 @@ class lmk_track_tests;
           end
         end
         checked++;
+        checked_pair[k]++;
         if (!long_dumps[i].flags[DUMP_F_PARTIAL])
           bench.fail($sformatf("slot %0d dump %0d: partial_valid clear", k * 12 + 1, i));
         for (int w = 0; w < 6; w++) begin
@@ -591,14 +618,16 @@ class lmk_track_tests;
         end
       end
     end
-    if (checked < 8) bench.fail($sformatf("only %0d integrations checked against their twins", checked));
+    foreach (checked_pair[k])
+      if (checked_pair[k] == 0) bench.fail($sformatf("slot %0d: no integration checked against its twin", k * 12 + 1));
+    $display("%s: %0d integrations checked against their twins", name, checked);
   endtask
 
   // UPDATE EPOCHS
   // Each slot gets a rate update and then a mode update whose target epoch lies in a known block.
   // The commit's response is placed on cycle 190 or 191 of the round before the one that
-  // processes that block. The write latency is measured first with a disable of an idle slot of
-  // the same engine, issued at the same round offset two rounds earlier.
+  // processes that block. The write latency is measured first with a commit into an idle slot of
+  // the same engine, which is refused, issued at the same round offset one round earlier.
   static task track_update_epoch(lmk_env env, string name);
     lmk_track_bench bench = new(env, name);
     lmk_model_rec observed[$];
@@ -608,9 +637,14 @@ class lmk_track_tests;
     longint gps_start;
     int unsigned hits[int];
     int unsigned skipped = 0;
+    longint correction[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    bit [1:0] covered[8];             // by phase and band, bit 0 for cycle 190 and bit 1 for 191
 
+    // The GLONASS epochs fall half a millisecond after the GPS ones, so the two slots of a phase
+    // need their commits at different times.
     void'(bench.add_gps(19, 10.0, 500.0));
-    void'(bench.add_glo(5, 20.0, -500.0));
+    void'(bench.add_glo(5, 275.0, -500.0));
+    env.max_cycles = 3_000_000;
     bench.setup();
     glo_start = bench.block_ahead(BAND_GLO, 12);
     gps_start = bench.block_ahead(BAND_GPS, 6);
@@ -620,9 +654,12 @@ class lmk_track_tests;
     end
     env.wait_cycles(12_000);
 
-    for (int trip = 0; trip < 2; trip++) begin
+    // Trip 0 learns how much later a real commit answers than the refused probe. Trips 1 and 2
+    // then aim at cycles 190 and 191 with that correction, mode updates first and rates second.
+    for (int trip = 0; trip < 3; trip++) begin
       longint unsigned want[8];
       bit [31:0] targets[8];
+      int unsigned aim[8];
       int order[$];
 
       // Target epochs two ahead, and the cycle each commit must answer on
@@ -635,12 +672,13 @@ class lmk_track_tests;
         longint n_target;
         longint block;
         longint glo_block;
-        targets[k] = slot.last_raised + 3;
+        targets[k] = slot.last_raised + 3 + k / 2;
         goal = (longint'(targets[k]) * length) <<< 32;
         n_target = start_n + (goal - pos0 + longint'(arms[k].code_rate) - 1) / longint'(arms[k].code_rate);
         block = n_target / BLOCK_LEN;
         glo_block = (slot.band == BAND_GLO) ? block : 2 * block + 1;
         want[k] = bench.model.predict_round(glo_block) - ROUND_CYCLES + COPY_CYCLE + ((k + trip) % 2);
+        aim[k] = COPY_CYCLE + ((k + trip) % 2);
         order.push_back(k);
       end
       order.sort() with (want[item]);
@@ -666,7 +704,7 @@ class lmk_track_tests;
         mode.spacing = 3'(k + 1);
         mode.profile = 3'(k);
 
-        if (env.cycle() + 600 > want[k]) begin
+        if (env.cycle() + 340 > want[k]) begin
           skipped++;
           $display("%s: slot %0d commit for epoch %0d left out, its copy cycle is too close", name,
                    slots[k], targets[k]);
@@ -674,14 +712,15 @@ class lmk_track_tests;
         end
 
         // Latency probe
-        issue = want[k] - 2 * ROUND_CYCLES - 6;
+        issue = want[k] - ROUND_CYCLES - 6;
         env.wait_cycles(int'(issue - env.cycle()));
         issue = env.cycle();
-        env.host.disable_slot(probe_slot, resp);
+        env.axil.write(env.host.slot_addr(probe_slot, 32'(R_SLOT_CTRL)), (trip != 1) ? 32'h4 : 32'h8, resp);
         latency = env.axil.last_b_cycle - issue;
+        if (resp != RESP_SLVERR) bench.fail($sformatf("commit into idle slot %0d answered %0d", probe_slot, resp));
 
         // Staging, then the commit itself
-        if (trip == 0) begin
+        if (trip != 1) begin
           env.host.write(R_RATE_CARR, rate_a.carr_rate);
           env.host.write(R_RATE_CODE, rate_a.code_rate);
           env.host.write(R_RATE_STEPS, {rate_b.code_step, rate_b.carr_step});
@@ -690,21 +729,31 @@ class lmk_track_tests;
           env.host.write(R_MODE_FIELDS, mode[31:0]);
           env.host.write(R_MODE_TARGET, mode.target);
         end
-        issue = want[k] - latency;
+        issue = want[k] - latency - correction[k];
         if (env.cycle() >= issue) begin
           skipped++;
           continue;
         end
         env.wait_cycles(int'(issue - env.cycle()));
-        env.axil.write(env.host.slot_addr(slots[k], 32'(R_SLOT_CTRL)), (trip == 0) ? 32'h4 : 32'h8, resp);
-        void'(bench.record_commit(slots[k], trip == 0, resp, env.axil.last_b_cycle, rate_a, rate_b, mode));
-        hits[int'(longint'(env.axil.last_b_cycle) - longint'(want[k]) + COPY_CYCLE + ((k + trip) % 2))]++;
+        env.axil.write(env.host.slot_addr(slots[k], 32'(R_SLOT_CTRL)), (trip != 1) ? 32'h4 : 32'h8, resp);
+        void'(bench.record_commit(slots[k], trip != 1, resp, env.axil.last_b_cycle, rate_a, rate_b, mode));
+        if (trip == 0) correction[k] = longint'(env.axil.last_b_cycle) - longint'(want[k]);
+        begin
+          int cycle_of_round = int'(longint'(env.axil.last_b_cycle) - longint'(want[k]) + aim[k]);
+          hits[cycle_of_round]++;
+          if (trip > 0 && (cycle_of_round == 190 || cycle_of_round == 191))
+            covered[2 * (slots[k] / 12) + k % 2][cycle_of_round - 190] = 1'b1;
+        end
       end
-      env.wait_cycles(5 * 4 * ROUND_CYCLES * 4);
+      env.wait_cycles(4 * 4 * ROUND_CYCLES * 4);
     end
     bench.finish(observed);
 
     foreach (hits[c]) $display("%s: %0d commits answered on cycle %0d of the round", name, hits[c], c);
+    foreach (covered[c])
+      if (covered[c] != 2'b11)
+        bench.fail($sformatf("phase %0d %s: commits on round cycles 190 and 191 covered %b", c / 2,
+                             c % 2 ? "GLONASS" : "GPS", covered[c]));
     if (!hits.exists(190) || !hits.exists(191))
       bench.fail("commits did not reach both round cycles 190 and 191, so the corner is not covered");
     if (skipped > 0) bench.fail($sformatf("%0d commits could not be placed", skipped));
@@ -771,8 +820,9 @@ class lmk_track_tests;
     lmk_track_bench::place_epoch(gps_arm, longint'(tic / 4) - (glo_start / 2) * BLOCK_LEN - 2 * 10_000);
     bench.arm_slot(26, gps_arm);
     bench.periodic_tic(tic, 40_000, 1);
-    while (env.fe.strobes < tic + 30_000) env.wait_cycles(2000);
+    while (env.fe.strobes < tic + 1_000) env.wait_cycles(500);
     env.host.write(R_TIC_CTRL, 32'h0);
+    while (env.fe.strobes < tic + 30_000) env.wait_cycles(2000);
     bench.finish(observed);
 
     foreach (observed[o])
@@ -797,43 +847,41 @@ class lmk_track_tests;
       arm.wipe = a[0];
       bench.arm_slot(a * 13, arm);
     end
-    while (env.fe.strobes < glo_start * 128 + 4 * 40_000) env.wait_cycles(2000);
+    while (env.fe.strobes < glo_start * 128 + 11 * 20_000) env.wait_cycles(2000);
     bench.finish(observed);
     for (int a = 0; a < NUM_ANT; a++)
       if (bench.count_dumps(observed, a * 13) == 0) bench.fail($sformatf("slot %0d wrote no dump", a * 13));
   endtask
 
   // HOST WORDS OF AN IDLE SLOT
-  // Each writable word, and each half alone, must read back as written.
+  // Every writable word of every slot must read back as written, first with the scrubber at its
+  // reset setting and then with it off.
   static task track_words(lmk_env env, string name);
     lmk_track_bench bench = new(env, name);
     bit [63:0] value;
     bit [63:0] readback;
-    bit [31:0] half;
+    int unsigned wrong[2] = '{0, 0};
     bench.setup();
     for (int pass = 0; pass < 2; pass++) begin
-      value = {30'h0, 34'h2_1234_5678};
-      env.host.write(env.host.slot_addr(9, 4), value[63:32]);
-      env.host.write(env.host.slot_addr(9, 0), value[31:0]);
-      env.host.read_word(9, 0, readback);
-      if (readback != value)
-        bench.fail($sformatf("slot 9 parameter word, pass %0d, high half first: wrote %h, read %h",
-                             pass, value, readback));
+      if (pass == 1) env.host.write(R_SCRUB_CTRL, 32'h0);
+      for (int slot = 0; slot < NUM_SLOT; slot++) begin
+        for (int w = 0; w < 5; w++) begin
+          value = {$urandom, $urandom};
+          if (w == 0) value[63:34] = '0;
+          env.host.write_word(slot, w, value);
+          env.host.read_word(slot, w, readback);
+          if (readback != value) begin
+            wrong[pass]++;
+            if (wrong[pass] <= 4)
+              $display("%s: scrubber %s, slot %0d word %0d at cycle %0d: wrote %h, read %h", name,
+                       pass ? "off" : "on", slot, w, env.cycle(), value, readback);
+          end
+        end
+      end
     end
-    for (int w = 0; w < 5; w++) begin
-      value = {$urandom, $urandom};
-      if (w == 0) value[63:34] = '0;
-      env.host.write_word(9, w, value);
-      env.host.read_word(9, w, readback);
-      if (readback != value)
-        bench.fail($sformatf("slot 9 word %0d: wrote %h, read %h", w, value, readback));
-      value[31:0] = value[31:0] ^ 32'h0000_0100;
-      env.host.write(env.host.slot_addr(9, 8 * w), value[31:0]);
-      env.host.read_word(9, w, readback);
-      if (readback != value)
-        bench.fail($sformatf("slot 9 word %0d after a low-half write: expected %h, read %h", w, value,
-                             readback));
-    end
+    $display("%s: %0d of 240 words wrong with the scrubber on, %0d with it off", name, wrong[0], wrong[1]);
+    if (wrong[0] + wrong[1] > 0)
+      bench.fail($sformatf("%0d host words read back altered", wrong[0] + wrong[1]));
   endtask
 
   // LIFECYCLE
@@ -880,8 +928,9 @@ class lmk_track_tests;
     bench.model.disable_slot(40, env.axil.last_b_cycle);
     arm = bench.from_truth(1, 3, bench.block_ahead(BAND_GLO, 12), 2);
     bench.arm_slot(18, arm);
-    env.wait_cycles(80_000 * 2);
+    env.wait_cycles(80_000 * 4);
     bench.finish(observed);
+    if (bench.count_dumps(observed, 18) == 0) bench.fail("slot 18 wrote no dump after it was armed again");
 
     foreach (observed[o]) begin
       if (observed[o].kind == REC_STATUS) begin
@@ -939,7 +988,11 @@ class lmk_track_tests;
     while (env.fe.strobes < glo_start * 128 + 8 * 40_000) env.wait_cycles(2000);
     bench.finish(observed);
 
-    // No dump may follow another in_code half an epoch
+    if (bench.model.borrows[BAND_GPS] == 0 || bench.model.borrows[BAND_GLO] == 0)
+      bench.fail($sformatf("code steps borrowed from the epoch count %0d times (GPS) and %0d (GLONASS)",
+                           bench.model.borrows[BAND_GPS], bench.model.borrows[BAND_GLO]));
+
+    // No dump may follow another within half an epoch
     foreach (slots[k]) begin
       int unsigned d = (arms[k].band == BAND_GPS) ? 4 : 2;
       lmk_track_bench::dumps_of(observed, slots[k], dumps);

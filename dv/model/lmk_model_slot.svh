@@ -1,0 +1,203 @@
+typedef struct {
+  longint unsigned cycle;
+  bit [63:0]       hi_lo;     // rate: {code_rate, carr_rate}
+  ctx_rate_b_t     rate_b;
+  ctx_mode_t       mode;
+} lmk_model_commit_t;
+
+typedef struct {
+  longint unsigned sample;    // T
+  bit [15:0]       number;
+  bit [1:0]        source;    // bit 0 periodic, bit 1 requested
+} lmk_model_tic_t;
+
+class lmk_model_slot;
+
+  int unsigned     index;
+  slot_state_e     state;
+  bit [GEN_W-1:0]  generation;
+
+  // HOST WORDS
+  bit [63:0]       word[CTX_WORDS];
+
+  // PARAMETERS OF THE RUN
+  band_e           band;
+  int unsigned     prn;
+  int unsigned     antenna;
+  longint          start_block;        // absolute
+  bit              rate_hw;
+  bit              mode_hw;
+
+  // NCO STATE
+  bit [63:0]       carr;
+  bit [31:0]       carr_rate;
+  bit [31:0]       code_rate;
+  bit [31:0]       epoch;
+  int unsigned     chip;
+  bit [31:0]       frac;
+  bit [31:0]       last_raised;
+
+  // COUNTERS AND MODE
+  int unsigned     ms_in_bit;
+  int unsigned     dump_cnt;
+  int unsigned     part_cnt;
+  int unsigned     int_len;
+  int unsigned     spacing;
+  int unsigned     partial;
+  bit              wipe;
+  int unsigned     profile;
+  bit              started;
+  bit              first;
+  bit              invalid;
+  bit              rate_applied;
+  bit              mode_applied;
+  longint          next_block;
+
+  // ACCUMULATORS
+  int              total[6];
+  int              part[6];
+  bit              part_valid;
+
+  // SHADOW CHANNELS
+  lmk_model_commit_t rate_commits[$];  // accepted since the last arm
+  lmk_model_commit_t mode_commits[$];
+  longint unsigned applied_change[2];  // earliest cycle the engine can have stored a new applied number
+  bit              applied_before[2];
+
+  // STICKY STATUS
+  int unsigned     late_count;
+  bit              rate_late;
+  bit              mode_late;
+  bit              start_missed;
+  bit              resync;
+  longint unsigned running_since;
+  longint unsigned stop_cycle;
+  longint          disable_cycle = -1;   // response cycle of a disable not yet acted on
+
+  // SAMPLE BOOKKEEPING
+  longint          samples_seen[$];    // band sample index of every correlated sample, when recording
+
+  bit              record_samples;
+
+  function new(int unsigned index);
+    this.index = index;
+    state = SLOT_IDLE;
+    generation = 0;
+    foreach (word[w]) word[w] = 0;
+    applied_change = '{0, 0};
+    applied_before = '{0, 0};
+  endfunction
+
+  function int unsigned code_length();
+    return lmk_model_code::length(band);
+  endfunction
+
+  function int unsigned decimation();
+    return (band == BAND_GPS) ? 4 : 2;
+  endfunction
+
+  function bit [MS_W-1:0] ms_current();
+    if (last_raised != epoch) return (ms_in_bit + MS_IN_BIT - 1) % MS_IN_BIT;
+    return ms_in_bit;
+  endfunction
+
+  // CODE PHASE ARITHMETIC
+  function void code_add(longint step);
+    longint value = longint'(frac) + step;
+    int unsigned length = code_length();
+    while (value >= (longint'(1) << 32)) begin
+      value -= longint'(1) << 32;
+      if (chip == length - 1) begin
+        chip = 0;
+        epoch++;
+      end else chip++;
+    end
+    while (value < 0) begin
+      value += longint'(1) << 32;
+      if (chip == 0) begin
+        chip = length - 1;
+        epoch--;
+      end else chip--;
+    end
+    frac = value[31:0];
+  endfunction
+
+  // Chips and epochs over a long advance, with one division instead of a loop
+  function void code_advance(longint unsigned samples);
+    longint unsigned total_frac = longint'(frac) + longint'(code_rate) * samples;
+    longint unsigned chips = total_frac >> 32;
+    longint unsigned position = chip + chips;
+    int unsigned length = code_length();
+    frac = total_frac[31:0];
+    epoch += 32'(position / length);
+    chip = int'(position % length);
+  endfunction
+
+  function bit [63:0] sext_rate(bit [31:0] rate);
+    return {{32{rate[31]}}, rate};
+  endfunction
+
+  // ARM
+  function void load_words();
+    ctx_param_t param = word[CTX_PARAM];
+    ctx_ctrl_t  ctrl = word[CTX_CTRL];
+    ctx_code_t  code = word[CTX_CODE];
+    ctx_rates_t rates = word[CTX_RATES];
+    band = param.band;
+    prn = param.prn;
+    antenna = param.antenna;
+    rate_hw = param.rate_hw;
+    mode_hw = param.mode_hw;
+    carr = word[CTX_CARR];
+    carr_rate = rates.carr_rate;
+    code_rate = rates.code_rate;
+    epoch = code.epoch;
+    frac = code.frac;
+    chip = ctrl.chip;
+    ms_in_bit = ctrl.ms_in_bit;
+    int_len = ctrl.int_len;
+    spacing = ctrl.spacing;
+    partial = ctrl.partial;
+    wipe = ctrl.wipe;
+    profile = ctrl.profile;
+    dump_cnt = ctrl.dump_cnt;
+    part_cnt = ctrl.part_cnt;
+  endfunction
+
+  function bit params_valid();
+    ctx_param_t param = word[CTX_PARAM];
+    ctx_ctrl_t  ctrl = word[CTX_CTRL];
+    int unsigned length = (param.band == BAND_GPS) ? GPS_CODE_LEN : GLO_CODE_LEN;
+    if (param.band == BAND_GPS && (param.prn < GPS_PRN_MIN || param.prn > GPS_PRN_MAX)) return 0;
+    if (ctrl.int_len < 1 || ctrl.int_len > INT_LEN_MAX) return 0;
+    if (ctrl.partial >= ctrl.int_len) return 0;
+    if (ctrl.ms_in_bit > 19) return 0;
+    if (ctrl.chip >= length) return 0;
+    return 1;
+  endfunction
+
+  // Absolute block from a 16-bit index, nearest to a reference
+  static function longint unwrap_block(bit [15:0] value, longint near);
+    bit [15:0] delta = value - near[15:0];
+    return near + longint'($signed(delta));
+  endfunction
+
+  // RECORDS
+  function bit [15:0] slot_flags();
+    bit [15:0] flags = 0;
+    flags[DUMP_F_GEN_LO +: GEN_W] = generation;
+    flags[DUMP_F_BAND] = band;
+    return flags;
+  endfunction
+
+  function lmk_model_rec status_record(status_code_e code, longint block, longint unsigned cycle);
+    lmk_model_rec rec = new(REC_STATUS, index);
+    rec.flags = slot_flags();
+    rec.sample_time = 48'(block * BLOCK_LEN * decimation());
+    rec.aux = 16'(code);
+    rec.word[0] = epoch;
+    rec.cycle = cycle;
+    return rec;
+  endfunction
+
+endclass

@@ -1,0 +1,599 @@
+typedef struct {
+  longint unsigned start;
+  longint          glo_block;
+  longint          gps_block;
+  bit              gps_valid;
+  int unsigned     phases_done;
+} lmk_model_round_t;
+
+typedef struct {
+  longint unsigned cycle;
+  longint          block;
+} lmk_model_done_t;
+
+typedef struct {
+  lmk_model_tic_t  tic;
+  longint unsigned due_cycle;
+  bit              due_seen;
+  bit [NUM_SLOT-1:0] expected;
+  bit [NUM_SLOT-1:0] latched;
+  bit              closed;
+} lmk_model_tic_state_t;
+
+class lmk_model_track;
+
+  lmk_model_dfe     dfe[NUM_ANT];
+  lmk_model_slot    slots[NUM_SLOT];
+  lmk_model_round_t rounds[$];
+  lmk_model_done_t  glo_done[$];
+  lmk_model_done_t  gps_done[$];
+  lmk_model_tic_state_t tics[$];
+
+  // Cycles from a front-end pin to the front end's strobe input. The top level may register the
+  // inputs, which shifts every round and so the copy cycle seen from the testbench.
+  int unsigned      input_delay = 0;
+
+  longint unsigned  now;
+  longint unsigned  samples;           // input samples seen
+  longint unsigned  last_strobe;       // strobe cycle of the last input sample
+  int unsigned      overruns;
+  int unsigned      late_total;
+  int unsigned      borrows[2];        // code steps that left an epoch behind, by band
+
+  lmk_model_rec     expect_slot[NUM_SLOT][$];  // dumps and status records
+  lmk_model_rec     expect_meas[NUM_SLOT][$];
+  lmk_model_rec     expect_tic[$];
+
+  static int        rot_cos[32];
+  static int        rot_sin[32];
+
+  function new();
+    foreach (dfe[a]) dfe[a] = new();
+    foreach (slots[s]) slots[s] = new(s);
+    for (int k = 0; k < 32; k++) begin
+      rot_cos[k] = round_away(6.0 * $cos(2.0 * 3.14159265358979323846 * k / 32.0));
+      rot_sin[k] = round_away(6.0 * $sin(2.0 * 3.14159265358979323846 * k / 32.0));
+    end
+    lmk_model_code::build();
+  endfunction
+
+  static function int round_away(real value);
+    if (value >= 0) return $rtoi(value + 0.5);
+    return -$rtoi(-value + 0.5);
+  endfunction
+
+  // FRONT END AND ROUND TIMING
+  function void on_strobe(longint unsigned cycle, longint unsigned index, bit [3:0] i[NUM_ANT],
+                          bit [3:0] q[NUM_ANT]);
+    longint unsigned strobe = cycle + input_delay;
+    for (int a = 0; a < NUM_ANT; a++) dfe[a].push(i[a], q[a]);
+    samples = index + 1;
+    last_strobe = strobe;
+
+    foreach (tics[t]) begin
+      if (!tics[t].due_seen && tics[t].tic.sample == index) begin
+        tics[t].due_seen = 1;
+        tics[t].due_cycle = strobe;
+        tics[t].expected = running_mask(strobe);
+      end
+    end
+
+    if (index >= 131 && (index - 131) % 128 == 0) begin
+      lmk_model_done_t done;
+      done.cycle = strobe + 9;
+      done.block = longint'((index - 131) / 128);
+      glo_done.push_back(done);
+      new_round(done.cycle);
+    end
+    if (index >= 259 && (index - 259) % 256 == 0) begin
+      lmk_model_done_t done;
+      done.cycle = strobe + 9;
+      done.block = longint'((index - 259) / 256);
+      gps_done.push_back(done);
+    end
+    advance(cycle);
+  endfunction
+
+  function void new_round(longint unsigned done_cycle);
+    lmk_model_round_t round;
+    round.phases_done = 0;
+    round.start = done_cycle + 1;
+    if (rounds.size() > 0) begin
+      longint unsigned last_end = rounds[$].start + ROUND_CYCLES;
+      if (last_end > done_cycle + 1) begin
+        overruns++;
+        // A round is already queued behind the running one, so this block only counts.
+        if (rounds[$].start > done_cycle) return;
+        round.start = last_end;
+      end
+    end
+    rounds.push_back(round);
+  endfunction
+
+  function longint newest(band_e band, longint unsigned cycle);
+    longint block = -1;
+    if (band == BAND_GLO) begin
+      foreach (glo_done[d]) if (glo_done[d].cycle <= cycle) block = glo_done[d].block;
+    end else begin
+      foreach (gps_done[d]) if (gps_done[d].cycle <= cycle) block = gps_done[d].block;
+    end
+    return block;
+  endfunction
+
+  function longint unsigned load_cycle(int r, int p);
+    if (p == 0) begin
+      if (r == 0) return rounds[0].start;   // no previous round, nothing can be armed yet
+      return rounds[r-1].start + 3 * PHASE_CYCLES + LOAD_CYCLE;
+    end
+    return rounds[r].start + (p - 1) * PHASE_CYCLES + LOAD_CYCLE;
+  endfunction
+
+  function longint unsigned copy_cycle(int r);
+    if (r == 0) return 0;
+    return rounds[r-1].start + COPY_CYCLE;
+  endfunction
+
+  // Processes every slot whose load lies before the given cycle and whose block is known.
+  function void advance(longint unsigned cycle);
+    now = cycle;
+    foreach (rounds[r]) begin
+      if (rounds[r].start > cycle + 64) break;
+      while (rounds[r].phases_done < NUM_PHASE) begin
+        int p = rounds[r].phases_done;
+        if (load_cycle(r, p) >= cycle || rounds[r].start > cycle) break;
+        process_phase(r, p);
+        rounds[r].phases_done++;
+      end
+      if (rounds[r].phases_done < NUM_PHASE) break;
+    end
+    close_tics(cycle);
+  endfunction
+
+  function void process_phase(int r, int p);
+    longint unsigned load = load_cycle(r, p);
+    if (rounds[r].phases_done == 0 && p == 0) begin
+      rounds[r].glo_block = newest(BAND_GLO, rounds[r].start);
+      rounds[r].gps_block = newest(BAND_GPS, rounds[r].start);
+      rounds[r].gps_valid = rounds[r].gps_block >= 0;
+    end
+    for (int e = 0; e < NUM_ENGINE; e++) process_slot(p * NUM_ENGINE + e, r, p, load);
+  endfunction
+
+  // SLOT LIFECYCLE AT THE LOAD
+  function void process_slot(int s, int r, int p, longint unsigned load);
+    lmk_model_slot slot = slots[s];
+    longint unsigned phase_start = rounds[r].start + p * PHASE_CYCLES;
+    longint unsigned done = phase_start + PHASE_CYCLES;
+    longint block;
+    bit valid;
+    longint delta;
+
+    if (slot.state == SLOT_IDLE || slot.state == SLOT_FAULTED) begin
+      if (slot.disable_cycle >= 0 && slot.disable_cycle < longint'(load)) slot.disable_cycle = -1;
+      return;
+    end
+    block = (slot.band == BAND_GLO) ? rounds[r].glo_block : rounds[r].gps_block;
+    valid = (slot.band == BAND_GLO) ? 1'b1 : rounds[r].gps_valid;
+
+    if (slot.disable_cycle >= 0 && slot.disable_cycle < longint'(load)) begin
+      slot.disable_cycle = -1;
+      slot.state = SLOT_IDLE;
+      slot.stop_cycle = load;
+      expect_slot[s].push_back(slot.status_record(STATUS_DISABLED, block, done));
+      return;
+    end
+    if (!valid) return;
+
+    if (slot.state == SLOT_ARMED) begin
+      delta = block - slot.start_block;
+      if (delta < 0) return;
+      if (delta > 0) begin
+        slot.state = SLOT_IDLE;
+        slot.start_missed = 1;
+        slot.stop_cycle = load;
+        expect_slot[s].push_back(slot.status_record(STATUS_START_MISSED, block, done));
+        return;
+      end
+      slot.state = SLOT_RUNNING;
+      slot.running_since = load;
+      slot.last_raised = slot.epoch;
+      slot.started = 0;
+      slot.invalid = 0;
+      slot.rate_applied = 0;
+      slot.mode_applied = 0;
+      slot.first = 1;
+      slot.next_block = slot.start_block;
+    end
+
+    delta = block - slot.next_block;
+    if (delta < 0) return;
+    if (delta > 64) begin
+      slot.state = SLOT_FAULTED;
+      slot.resync = 1;
+      slot.stop_cycle = load;
+      expect_slot[s].push_back(slot.status_record(STATUS_RESYNC_LOST, block, done));
+      return;
+    end
+    run_block(slot, r, block, delta, phase_start);
+  endfunction
+
+  // SHADOW CHANNELS
+  function bit request(lmk_model_slot slot, bit rate, longint unsigned copy,
+                       output lmk_model_commit_t latest);
+    int count = 0;
+    if (rate) begin
+      foreach (slot.rate_commits[c]) if (slot.rate_commits[c].cycle <= copy) begin
+        count++;
+        latest = slot.rate_commits[c];
+      end
+    end else begin
+      foreach (slot.mode_commits[c]) if (slot.mode_commits[c].cycle <= copy) begin
+        count++;
+        latest = slot.mode_commits[c];
+      end
+    end
+    return count[0];
+  endfunction
+
+  function void late(lmk_model_slot slot, bit rate, bit req);
+    late_total++;
+    slot.late_count++;
+    if (rate) begin
+      slot.rate_applied = req;
+      slot.rate_late = 1;
+    end else begin
+      slot.mode_applied = req;
+      slot.mode_late = 1;
+    end
+  endfunction
+
+  // BLOCK PROCESSING
+  function void run_block(lmk_model_slot slot, int r, longint block, longint skipped,
+                          longint unsigned phase_start);
+    lmk_model_commit_t rate_c;
+    lmk_model_commit_t mode_c;
+    bit rate_req;
+    bit mode_req;
+    bit rate_pending;
+    bit mode_pending;
+    longint unsigned copy = copy_cycle(r);
+    longint unsigned done = phase_start + PHASE_CYCLES;
+    bit old_rate = slot.rate_applied;
+    bit old_mode = slot.mode_applied;
+    int unsigned length = slot.code_length();
+    int unsigned d = slot.decimation();
+
+    rate_req = request(slot, 1, copy, rate_c);
+    mode_req = request(slot, 0, copy, mode_c);
+    rate_pending = rate_req != slot.rate_applied;
+    mode_pending = mode_req != slot.mode_applied;
+
+    // OVERRUN
+    if (skipped > 0) begin
+      longint unsigned count = 64 * (skipped + 1);
+      slot.carr += slot.sext_rate(slot.carr_rate) * count;
+      slot.code_advance(count);
+      if ($signed(slot.epoch - slot.last_raised) > 0) begin
+        slot.last_raised = slot.epoch;
+        slot.ms_in_bit = (slot.ms_in_bit + 1) % MS_IN_BIT;
+      end
+      slot.next_block = block + 1;
+      slot.started = 0;
+      slot.invalid = 1;
+      if (rate_pending && $signed(rate_c.rate_b.target - slot.last_raised) <= 0) late(slot, 1, rate_req);
+      if (mode_pending && $signed(mode_c.mode.target - slot.last_raised) <= 0) late(slot, 0, mode_req);
+      note_applied(slot, old_rate, old_mode, phase_start);
+      return;
+    end
+
+    // LATE UPDATES
+    if (rate_pending && $signed(rate_c.rate_b.target - slot.last_raised) <= 0) begin
+      late(slot, 1, rate_req);
+      rate_pending = 0;
+    end
+    if (mode_pending && $signed(mode_c.mode.target - slot.last_raised) <= 0) begin
+      late(slot, 0, mode_req);
+      mode_pending = 0;
+    end
+
+    for (int k = 0; k < BLOCK_LEN; k++) begin
+      longint unsigned n = block * BLOCK_LEN + k;
+      longint unsigned input_sample = n * d;
+      bit epoch_sample = 0;
+      bit was_started = slot.started;
+      lmk_model_rec dump = null;
+      bit dump_short = 0;
+
+      // EPOCH TEST
+      if ($signed(slot.epoch - slot.last_raised) > 0) begin
+        epoch_sample = 1;
+        slot.last_raised = slot.epoch;
+        slot.ms_in_bit = (slot.ms_in_bit + 1) % MS_IN_BIT;
+      end
+
+      // DUMP AND PARTIAL
+      if (epoch_sample) begin
+        if (slot.started) begin
+          slot.dump_cnt--;
+          if (slot.part_cnt != 0) begin
+            slot.part_cnt--;
+            if (slot.part_cnt == 0) begin
+              slot.part = slot.total;
+              slot.part_valid = 1;
+            end
+          end
+          if (slot.dump_cnt == 0) begin
+            dump = form_dump(slot, input_sample);
+            restart(slot);
+          end
+        end else begin
+          slot.started = 1;
+          restart(slot);
+        end
+
+        // UPDATES
+        if (mode_pending && mode_c.mode.target == slot.epoch) begin
+          if (was_started && dump == null) begin
+            dump = form_dump(slot, input_sample);
+            dump_short = 1;
+          end
+          slot.int_len = mode_c.mode.int_len;
+          slot.spacing = mode_c.mode.spacing;
+          slot.partial = mode_c.mode.partial;
+          slot.wipe = mode_c.mode.wipe;
+          slot.profile = mode_c.mode.profile;
+          if (mode_c.mode.align) slot.ms_in_bit = mode_c.mode.ms_in_bit;
+          restart(slot);
+          slot.mode_applied = mode_req;
+          mode_pending = 0;
+        end
+        if (rate_pending && rate_c.rate_b.target == slot.epoch) begin
+          ctx_rate_a_t rates = rate_c.hi_lo;
+          slot.carr_rate = rates.carr_rate;
+          slot.code_rate = rates.code_rate;
+          slot.carr += {{32{rate_c.rate_b.carr_step[15]}}, 16'(rate_c.rate_b.carr_step), 16'h0} &
+                       64'hFFFF_FFFF_FFFF_FFFF;
+          slot.code_add(longint'(rate_c.rate_b.code_step) * (longint'(1) << 17));
+          if (slot.epoch != slot.last_raised) borrows[slot.band]++;
+          slot.rate_applied = rate_req;
+          rate_pending = 0;
+        end
+        if (dump != null) finish_dump(slot, dump, dump_short, done);
+      end
+
+      // MEASUREMENT LATCH
+      foreach (tics[t]) begin
+        if (tics[t].tic.sample == input_sample && !tics[t].closed) latch(slot, t, done);
+      end
+
+      // CORRELATION
+      if (slot.started) correlate(slot, dfe[slot.antenna].sample(slot.band, n));
+      if (slot.started && slot.record_samples) slot.samples_seen.push_back(n);
+
+      // ADVANCE
+      slot.carr += slot.sext_rate(slot.carr_rate);
+      slot.code_add(longint'(slot.code_rate));
+    end
+    slot.next_block = block + 1;
+    note_applied(slot, old_rate, old_mode, phase_start);
+  endfunction
+
+  function void note_applied(lmk_model_slot slot, bit old_rate, bit old_mode,
+                             longint unsigned phase_start);
+    if (slot.rate_applied != old_rate) begin
+      slot.applied_before[0] = old_rate;
+      slot.applied_change[0] = phase_start;
+    end
+    if (slot.mode_applied != old_mode) begin
+      slot.applied_before[1] = old_mode;
+      slot.applied_change[1] = phase_start;
+    end
+  endfunction
+
+  function void restart(lmk_model_slot slot);
+    slot.total = '{0, 0, 0, 0, 0, 0};
+    slot.part = '{0, 0, 0, 0, 0, 0};
+    slot.part_valid = 0;
+    slot.dump_cnt = slot.int_len;
+    slot.part_cnt = slot.partial;
+  endfunction
+
+  function lmk_model_rec form_dump(lmk_model_slot slot, longint unsigned input_sample);
+    lmk_model_rec rec = new(REC_DUMP, slot.index);
+    rec.sample_time = input_sample[47:0];
+    rec.aux = slot.last_raised[15:0];
+    for (int w = 0; w < 6; w++) begin
+      rec.word[w] = slot.total[w];
+      rec.word[6 + w] = slot.part_valid ? slot.part[w] : 0;
+    end
+    rec.flags[DUMP_F_FIRST] = slot.first;
+    rec.flags[DUMP_F_INVALID] = slot.invalid;
+    rec.flags[DUMP_F_PARTIAL] = slot.part_valid;
+    slot.first = 0;
+    slot.invalid = 0;
+    return rec;
+  endfunction
+
+  // Fields that the dump takes after the updates of its sample
+  function void finish_dump(lmk_model_slot slot, lmk_model_rec rec, bit short_int,
+                            longint unsigned done);
+    rec.flags[DUMP_F_SHORT] = short_int;
+    rec.flags[DUMP_F_RATE_APPLIED] = slot.rate_applied;
+    rec.flags[DUMP_F_MODE_APPLIED] = slot.mode_applied;
+    rec.flags[DUMP_F_GEN_LO +: GEN_W] = slot.generation;
+    rec.flags[DUMP_F_PROFILE_LO +: PROFILE_W] = 3'(slot.profile);
+    rec.flags[DUMP_F_BAND] = slot.band;
+    rec.cycle = done;
+    rec.rates = {slot.code_rate, slot.carr_rate};
+    rec.epoch = slot.last_raised;
+    expect_slot[slot.index].push_back(rec);
+  endfunction
+
+  function void correlate(lmk_model_slot slot, iq_t s);
+    int k = int'(slot.carr[31:27]);
+    int si = int'(s.i);
+    int sq = int'(s.q);
+    int ri = si * rot_cos[k] + sq * rot_sin[k];
+    int rq = sq * rot_cos[k] - si * rot_sin[k];
+    int unsigned length = slot.code_length();
+    longint unsigned offset = (slot.spacing == 0 ? 8 : slot.spacing) * (longint'(1) << 29);
+    int unsigned early = (slot.chip + int'((longint'(slot.frac) + offset) >> 32)) % length;
+    int unsigned late_chip = (longint'(slot.frac) >= offset) ? slot.chip :
+                             (slot.chip + length - 1) % length;
+    int sign[3];
+    if (slot.band == BAND_GLO && slot.wipe && slot.ms_current() >= 10) begin
+      ri = -ri;
+      rq = -rq;
+    end
+    sign[0] = lmk_model_code::chip(slot.band, slot.prn, early) ? -1 : 1;
+    sign[1] = lmk_model_code::chip(slot.band, slot.prn, slot.chip) ? -1 : 1;
+    sign[2] = lmk_model_code::chip(slot.band, slot.prn, late_chip) ? -1 : 1;
+    for (int t = 0; t < 3; t++) begin
+      slot.total[2 * t] += sign[t] * ri;
+      slot.total[2 * t + 1] += sign[t] * rq;
+    end
+  endfunction
+
+  // MEASUREMENT LATCH
+  function void latch(lmk_model_slot slot, int t, longint unsigned done);
+    lmk_model_rec rec = new(REC_MEAS, slot.index);
+    rec.flags = slot.slot_flags();
+    rec.sample_time = tics[t].tic.sample[47:0];
+    rec.aux = tics[t].tic.number;
+    rec.word[0] = slot.epoch;
+    rec.word[1] = {11'h0, 5'(slot.ms_current()), 6'h0, 10'(slot.chip)};
+    rec.word[2] = slot.frac;
+    rec.word[3] = slot.carr[63:32];
+    rec.word[4] = slot.carr[31:0];
+    rec.word[5] = slot.carr_rate;
+    rec.word[6] = slot.code_rate;
+    rec.cycle = done;
+    tics[t].latched[slot.index] = 1;
+    expect_meas[slot.index].push_back(rec);
+  endfunction
+
+  function bit [NUM_SLOT-1:0] running_mask(longint unsigned cycle);
+    bit [NUM_SLOT-1:0] mask = 0;
+    foreach (slots[s]) mask[s] = slots[s].state == SLOT_RUNNING;
+    return mask;
+  endfunction
+
+  function void close_tics(longint unsigned cycle);
+    foreach (tics[t]) begin
+      if (tics[t].due_seen && !tics[t].closed && cycle > tics[t].due_cycle + 1537) begin
+        lmk_model_rec rec = new(REC_TIC, REC_NO_SLOT);
+        tics[t].closed = 1;
+        rec.flags = 16'(tics[t].tic.source);
+        rec.sample_time = tics[t].tic.sample[47:0];
+        rec.aux = tics[t].tic.number;
+        rec.word[0] = tics[t].tic.sample[31:0];
+        rec.word[1] = tics[t].tic.sample[63:32];
+        rec.word[2] = tics[t].latched[31:0];
+        rec.word[3] = 32'(tics[t].latched[47:32]);
+        rec.word[4] = tics[t].expected[31:0];
+        rec.word[5] = 32'(tics[t].expected[47:32]);
+        rec.cycle = tics[t].due_cycle + 1537;
+        expect_tic.push_back(rec);
+      end
+    end
+  endfunction
+
+  // HOST ACTIONS
+  function void write_word(int s, int w, bit [63:0] value);
+    slots[s].word[w] = value;
+  endfunction
+
+  // Predicted answer to an arm whose write response came in the given cycle
+  function bit arm(int s, longint unsigned cycle);
+    lmk_model_slot slot = slots[s];
+    ctx_param_t param = slot.word[CTX_PARAM];
+    longint newest_block;
+    longint start;
+    advance(cycle);
+    if (slot.state != SLOT_IDLE || !slot.params_valid()) return 0;
+    newest_block = newest(param.band, cycle);
+    start = lmk_model_slot::unwrap_block(param.start_block, newest_block);
+    if (start - newest_block < 2) return 0;
+    slot.load_words();
+    slot.start_block = start;
+    slot.generation++;
+    slot.rate_commits.delete();
+    slot.mode_commits.delete();
+    slot.state = SLOT_ARMED;
+    slot.total = '{0, 0, 0, 0, 0, 0};
+    slot.part = '{0, 0, 0, 0, 0, 0};
+    slot.part_valid = 0;
+    slot.disable_cycle = -1;
+    return 1;
+  endfunction
+
+  // Undoes an arm that the design refused against the prediction, so the run can go on
+  function void cancel_arm(int s);
+    slots[s].state = SLOT_IDLE;
+    slots[s].generation--;
+  endfunction
+
+  function void disable_slot(int s, longint unsigned cycle);
+    advance(cycle);
+    if (slots[s].state == SLOT_ARMED || slots[s].state == SLOT_RUNNING)
+      slots[s].disable_cycle = cycle;
+  endfunction
+
+  // Answer to a commit: 1 accepted, 0 refused, 2 not decided by the specification because the
+  // engine's store of the applied number may fall on either side of the response.
+  function int commit_answer(int s, bit rate, longint unsigned cycle);
+    lmk_model_slot slot = slots[s];
+    int channel = rate ? 0 : 1;
+    bit req;
+    bit applied;
+    advance(cycle);
+    if (slot.state != SLOT_ARMED && slot.state != SLOT_RUNNING) return 0;
+    if (rate && slot.rate_hw) return 0;
+    if (!rate && slot.mode_hw) return 0;
+    req = rate ? slot.rate_commits.size() % 2 : slot.mode_commits.size() % 2;
+    applied = rate ? slot.rate_applied : slot.mode_applied;
+    if (cycle < slot.applied_change[channel] + PHASE_CYCLES + LOAD_CYCLE) begin
+      if (cycle < slot.applied_change[channel] + PAIRS_PER_BLOCK) applied = slot.applied_before[channel];
+      else if (applied != slot.applied_before[channel]) return 2;
+    end
+    return (req == applied) ? 1 : 0;
+  endfunction
+
+  function void commit_rate(int s, ctx_rate_a_t rate_a, ctx_rate_b_t rate_b, longint unsigned cycle);
+    lmk_model_commit_t commit;
+    commit.cycle = cycle;
+    commit.hi_lo = rate_a;
+    commit.rate_b = rate_b;
+    commit.mode = '0;
+    slots[s].rate_commits.push_back(commit);
+  endfunction
+
+  function void commit_mode(int s, ctx_mode_t mode, longint unsigned cycle);
+    lmk_model_commit_t commit;
+    commit.cycle = cycle;
+    commit.hi_lo = 0;
+    commit.rate_b = '0;
+    commit.mode = mode;
+    slots[s].mode_commits.push_back(commit);
+  endfunction
+
+  function void add_tic(longint unsigned sample, bit [15:0] number, bit [1:0] source);
+    lmk_model_tic_state_t state;
+    state.tic.sample = sample;
+    state.tic.number = number;
+    state.tic.source = source;
+    state.due_seen = 0;
+    state.closed = 0;
+    state.latched = 0;
+    state.expected = 0;
+    tics.push_back(state);
+  endfunction
+
+  // Start of the round that carries a GLONASS block, for a strobe every second cycle from now on
+  function longint unsigned predict_round(longint block);
+    longint unsigned completing = block * 128 + 131;
+    foreach (rounds[r]) if (newest(BAND_GLO, rounds[r].start) == block) return rounds[r].start;
+    return last_strobe + 2 * (completing - (samples - 1)) + 10;
+  endfunction
+
+endclass
