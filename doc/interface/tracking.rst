@@ -119,7 +119,8 @@ For each sample the engine does the following.
 5. Advance. The carrier phase adds the sign-extended carrier rate. The code fraction adds the code rate, carries into the chip, and the chip wraps from the code length to 0 with a carry into the epoch count.
 
 The totals are 32-bit two's complement and cannot overflow: I' and Q' are at most 96 in magnitude, and 20 ms of GLONASS are 400,000 samples.
-A dump carries the totals, the partial (zero with partial_valid clear when none was taken), the epoch count and the input sample of the epoch sample, the rates in effect after any update on that sample, the applied numbers after that sample, the generation and the flags.
+A dump carries the totals, the partial (zero with partial_valid clear when none was taken), the epoch count and the input sample of the epoch sample, the rates in effect after any update on that sample, the applied numbers after that sample, the integration length and profile of the integration that ended, the generation and the flags.
+A status record (disable, missed start, fault, lost resynchronization) carries the epoch count of the slot's context as it was loaded for the block, and the first input sample of that block.
 The dump leaves the engine after the slot's state has been written back.
 
 Measurement latch

@@ -557,6 +557,7 @@ module lmk_corr
         stage_q.generation <= act_q.generation;
         stage_q.band <= band;
         stage_q.sample_time <= (band == BAND_GLO) ? (full_block << 7) : (full_block << 8);
+        stage_q.epoch <= act_q.ctx.code.epoch;
       end else if (at_dump) begin
         stage_q.valid <= 1'b0;
       end

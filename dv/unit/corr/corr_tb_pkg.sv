@@ -247,6 +247,7 @@ package corr_tb_pkg;
         d.generation = ld.generation;
         d.band = band;
         d.sample_time = base;
+        d.epoch = c.code.epoch;
         res.dumps.push_back(d);
         res.store.events = ev;
         ahead[set] = 0;
