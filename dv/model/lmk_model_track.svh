@@ -409,19 +409,20 @@ class lmk_model_track;
     rec.flags[DUMP_F_FIRST] = slot.first;
     rec.flags[DUMP_F_INVALID] = slot.invalid;
     rec.flags[DUMP_F_PARTIAL] = slot.part_valid;
+    rec.flags[DUMP_F_PROFILE_LO +: PROFILE_W] = 3'(slot.profile);
     slot.first = 0;
     slot.invalid = 0;
     return rec;
   endfunction
 
-  // Fields that the dump takes after the updates of its sample
+  // Fields that the dump takes after the updates of its sample. The profile is that of the
+  // integration that ended, so form_dump takes it.
   function void finish_dump(lmk_model_slot slot, lmk_model_rec rec, bit short_int,
                             longint unsigned done);
     rec.flags[DUMP_F_SHORT] = short_int;
     rec.flags[DUMP_F_RATE_APPLIED] = slot.rate_applied;
     rec.flags[DUMP_F_MODE_APPLIED] = slot.mode_applied;
     rec.flags[DUMP_F_GEN_LO +: GEN_W] = slot.generation;
-    rec.flags[DUMP_F_PROFILE_LO +: PROFILE_W] = 3'(slot.profile);
     rec.flags[DUMP_F_BAND] = slot.band;
     rec.cycle = done;
     rec.rates = {slot.code_rate, slot.carr_rate};
