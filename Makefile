@@ -21,7 +21,7 @@ test:
 	$(PYTHON) scripts/run_tests.py --sim-run "$(SIM_RUN)" --sim-random-start "$(call SIM_RANDOM_START,SEED)"
 
 test-one:
-	$(PYTHON) scripts/run_tests.py --only $(TEST) --sim-run "$(SIM_RUN)" --sim-random-start "$(call SIM_RANDOM_START,SEED)"
+	$(PYTHON) scripts/run_tests.py --only $(TEST) --sim-run "$(SIM_RUN)" --sim-random-start "$(call SIM_RANDOM_START,SEED)" $(if $(IN_SIMULATOR),--simulator)
 
 elab:
 	$(ELAB_RUN) -f $(TOP_F)

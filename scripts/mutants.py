@@ -437,7 +437,7 @@ def run_test(folder, test, timeout):
     log_path = os.path.join(folder, "mutant.log")
     start = time.time()
     with open(log_path, "w") as log:
-        process = subprocess.Popen(["make", "--no-print-directory", "test-one", f"TEST={test}"], cwd=folder,
+        process = subprocess.Popen(["make", "--no-print-directory", "test-one", f"TEST={test}", "IN_SIMULATOR=1"], cwd=folder,
                                    stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=timeout)

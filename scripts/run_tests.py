@@ -100,6 +100,8 @@ def main():
     parser.add_argument("--sim-run", default="", help="simulator command line prefix")
     parser.add_argument("--sim-random-start", default="", help="simulator options for a random start state")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--simulator", action="store_true",
+                        help="run the unit and top-level tests in the simulator instead of Verilator")
     args = parser.parse_args()
 
     os.makedirs(BUILD, exist_ok=True)
@@ -118,7 +120,17 @@ def main():
         cover = []
         if args.coverage:
             cover = [f"+verilator+coverage+file+{os.path.join(COVERAGE, f'{name}_{seed}.dat')}"]
-        if name in UNIT_BENCHES:
+        if args.simulator and (name in UNIT_BENCHES or name.startswith(("sys_", "track_"))):
+            if name in UNIT_BENCHES:
+                flist, top = UNIT_BENCHES[name]
+                lists = f"-f {flist}"
+            else:
+                lists, top = "-f rtl/lmk_top.f -f dv/tb/lmk_tb.f", "tb_top"
+            cmd = (f"{args.sim_run} {lists} --top {top} --seed {seed} "
+                   f"+SEED={seed} +seed={seed} +TEST={name}")
+            code, _ = run(cmd, log, timeout)
+            ok = code == 0 and check_log(log, name, name not in UNIT_BENCHES)
+        elif name in UNIT_BENCHES:
             flist, top = UNIT_BENCHES[name]
             if name not in built:
                 built[name] = verilate(name, [flist], top, coverage=args.coverage)
