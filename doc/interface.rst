@@ -14,6 +14,8 @@ Clock and reset
 
 There is one clock, ``clk_i``, at 80 MHz.
 ``rst_ni`` is asynchronous and active low, and it is released inside the block through a two-stage reset synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises.
+Counting from the first rising edge of ``clk_i`` that samples ``rst_ni`` high as edge 1, the block leaves reset on edge 2, and its first cycle out of reset is the one that begins on edge 2.
+Input sample 0 is the first master strobe in that cycle or a later one (see the timebase), so a strobe in either of the two cycles before it is not counted.
 
 While the block is in reset:
 

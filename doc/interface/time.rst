@@ -8,7 +8,8 @@ Sample counter and cycle time
 -----------------------------
 
 The sample counter N is 64 bits wide and counts master strobes from reset.
-Input sample m is the m-th master strobe after reset, counting from 0, so in the cycle in which the strobe of input sample m is asserted N equals m, and N becomes m + 1 on the clock edge that ends that cycle.
+Input sample 0 is the first master strobe in the first cycle out of reset, the one that begins on the second rising edge after ``rst_ni`` rises (see Clock and reset), or in a later cycle.
+Input sample m is the m-th master strobe from there, counting from 0, so in the cycle in which the strobe of input sample m is asserted N equals m, and N becomes m + 1 on the clock edge that ends that cycle.
 ``sample_count_o`` and ``status_o.sample`` show N.
 
 The cycle time t is a 64-bit count in units of half an input sample (one cycle at the nominal strobe rate).

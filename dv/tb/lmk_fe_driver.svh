@@ -75,7 +75,7 @@ class lmk_fe_driver;
       if (strobe) begin
         bit [3:0] i[4];
         bit [3:0] q[4];
-        bit counted = tb.rst_n && since_reset > reset_latency;
+        bit counted = tb.rst_n && since_reset >= reset_latency;
         if (source != null) begin
           source.index = counted ? strobes : 0;
           source.next(i, q);
