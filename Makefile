@@ -32,6 +32,21 @@ coverage:
 formal:
 	bash scripts/formal.sh
 
+SYNTH_UNITS := dfe cgen tbase rec sched corr csr
+SYNTH_DIR   := build/synth
+EVENT_UNITS := tbase
+
+synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-top
+
+synth-top:
+	SYNTH_RUN='$(SYNTH_RUN)' $(SYNTH_SCRIPT) lmk_top $(TOP_F) syn/lmk_top.sdc $(SYNTH_DIR)/lmk_top
+
+synth-%:
+	@mkdir -p $(SYNTH_DIR)
+	{ echo '-f $(PKG_F)'; ls rtl/$*/*_pkg.sv 2>/dev/null; ls rtl/$*/*.sv | grep -v '_pkg\.sv$$'; } > $(SYNTH_DIR)/lmk_$*.f
+	sed -e '$(if $(filter $*,$(EVENT_UNITS)),,/event_i/d)' syn/lmk_top.sdc > $(SYNTH_DIR)/lmk_$*.sdc
+	SYNTH_RUN='$(SYNTH_RUN)' $(SYNTH_SCRIPT) lmk_$* $(SYNTH_DIR)/lmk_$*.f $(SYNTH_DIR)/lmk_$*.sdc $(SYNTH_DIR)/lmk_$*
+
 mutants:
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--unit $(MUTANT_UNITS))
 
