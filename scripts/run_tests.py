@@ -126,10 +126,17 @@ def main():
                 lists = f"-f {flist}"
             else:
                 lists, top = "-f rtl/lmk_top.f -f dv/tb/lmk_tb.f", "tb_top"
-            cmd = (f"{args.sim_run} {lists} --top {top} --seed {seed} "
-                   f"+SEED={seed} +seed={seed} +TEST={name}")
-            code, _ = run(cmd, log, timeout)
-            ok = code == 0 and check_log(log, name, name not in UNIT_BENCHES)
+            # Elaborate first, so a design that does not build is told apart from a failing test.
+            blog = os.path.join(BUILD, f"{name}_sim", "build.log")
+            os.makedirs(os.path.dirname(blog), exist_ok=True)
+            code, _ = run(f"{args.sim_run} {lists} --top {top} --lint-only", blog, timeout)
+            if code != 0:
+                log = blog
+            else:
+                cmd = (f"{args.sim_run} {lists} --top {top} --seed {seed} "
+                       f"+SEED={seed} +seed={seed} +TEST={name}")
+                code, _ = run(cmd, log, timeout)
+                ok = code == 0 and check_log(log, name, name not in UNIT_BENCHES)
         elif name in UNIT_BENCHES:
             flist, top = UNIT_BENCHES[name]
             if name not in built:
