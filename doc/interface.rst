@@ -108,6 +108,8 @@ Requests that meet
      - decided by the cycle of BVALID against the copy cycle (tracking section)
    * - A rate or mode update and its target epoch in the same block
      - applied if the copy used for the block shows it, else late (tracking section)
+   * - A commit and the engine's store that applies or drops the channel's previous update
+     - the commit is refused while the store has not been taken and accepted after it, and the order between the two is free within the phase that processes the target epoch
    * - A TIC on the sample of a dump
      - both happen, the latch sees the state after the dump (tracking section)
    * - Host access to a slot word and an engine store or the scrubber
