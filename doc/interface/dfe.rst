@@ -238,6 +238,7 @@ The step compares the top bin count c3 with agc_target and agc_deadband:
 * otherwise it stays
 
 The result is then clamped to gain_min and then to gain_max, so gain_max wins if the limits cross.
+The comparison reads agc_target and agc_deadband in cycle t + 1, and the clamp reads gain_min and gain_max in cycle t + 2.
 The clamp applies at every window end, so a gain outside the limits is pulled inside even when no step is due.
 While agc_manual is set, the gain register takes gain_manual in every cycle, so gain_o follows it one cycle later.
 The histogram keeps running in manual mode.

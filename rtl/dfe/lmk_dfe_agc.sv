@@ -87,21 +87,53 @@ module lmk_dfe_agc
   end
 
   // GAIN STEP
-  logic        [       HIST_W:0] top_count;
+  // The top bin is compared in the window's last cycle, on the count that is being published,
+  // and the step and clamp follow in the next cycle, so the gain still appears on schedule.
+  // Each possible count of that cycle is compared ahead, and the sample only picks the result.
+  localparam int unsigned TOP_ADDS = 4;  // a sample adds 0, 1 or 2 to the top bin
+
   logic        [       HIST_W:0] upper;
+  logic        [   TOP_ADDS-1:0] above;
+  logic        [   TOP_ADDS-1:0] below;
+  logic        [            1:0] top_add;
+  logic                          step_down_q;
+  logic                          step_up_q;
   logic signed [GAIN_STEP_W-1:0] stepped;
   logic signed [GAIN_STEP_W-1:0] raised;
   logic        [     GAIN_W-1:0] gain_q;
   logic        [     GAIN_W-1:0] gain_d;
 
-  assign top_count = {1'b0, hist_q[TOP_BIN]};
-  assign upper     = {1'b0, cfg_i.agc_target} + {1'b0, cfg_i.agc_deadband};
+  assign upper   = {1'b0, cfg_i.agc_target} + {1'b0, cfg_i.agc_deadband};
+  assign top_add = 2'(bin_i == 2'(TOP_BIN)) + 2'(bin_q == 2'(TOP_BIN));
 
   always_comb begin
+    for (int k = 0; k < TOP_ADDS; k++) begin
+      logic [HIST_W:0] top_sum;
+      logic [HIST_W:0] top_count;
+      top_sum   = {1'b0, count_q[TOP_BIN]} + (HIST_W + 1)'(k);
+      top_count = top_sum[HIST_W] ? {1'b0, COUNT_MAX} : top_sum;
+      above[k]  = top_count > upper;
+      below[k]  = top_count + {1'b0, cfg_i.agc_deadband} < {1'b0, cfg_i.agc_target};
+    end
+  end
+
+  // Decision
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_down_q <= 1'b0;
+      step_up_q   <= 1'b0;
+    end else if (window_end) begin
+      step_down_q <= above[top_add];
+      step_up_q   <= below[top_add];
+    end
+  end
+
+  // Step and clamp
+  always_comb begin
     stepped = $signed({2'b00, gain_q});
-    if (top_count > upper) begin
+    if (step_down_q) begin
       stepped = stepped - 1'b1;
-    end else if (top_count + {1'b0, cfg_i.agc_deadband} < {1'b0, cfg_i.agc_target}) begin
+    end else if (step_up_q) begin
       stepped = stepped + 1'b1;
     end
     raised = (stepped < $signed({2'b00, cfg_i.gain_min})) ? $signed({2'b00, cfg_i.gain_min}) :
@@ -126,6 +158,10 @@ module lmk_dfe_agc
   `LMK_ASSERT(GainInLimits, ($past(publish_q) && !$past(cfg_i.agc_manual) && ($past(cfg_i.gain_min)
                             <= $past(cfg_i.gain_max))) |-> ((gain_q >= $past(cfg_i.gain_min)
                             ) && (gain_q <= $past(cfg_i.gain_max))), clk_i, rst_ni)
+  `LMK_ASSERT(OneStep, !(step_down_q && step_up_q), clk_i, rst_ni)
+  `LMK_ASSERT(StepFromPublished, $past(window_end)
+                                 |-> (step_down_q == ({1'b0, hist_q[TOP_BIN]} > $past(upper))),
+              clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(GainKnown, gain_o, clk_i, rst_ni)
 
 endmodule

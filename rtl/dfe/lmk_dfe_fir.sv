@@ -165,22 +165,23 @@ module lmk_dfe_fir
   end
 
   // REQUANTIZER
+  // (w + 2^(r-1)) >>> r equals ((2w >>> r) + 1) >>> 1 for every r, 0 included. The shift then
+  // comes first and the wide rounding adder goes, since the limits are checked on the shifted
+  // value and only its low bits are rounded.
+  localparam int unsigned HALF_STEP_W = SUM_W + 1;
+  localparam logic signed [HALF_STEP_W-1:0] HALF_STEP_MAX = HALF_STEP_W'(2 * SAMPLE_MAX + 1);
+  localparam logic signed [HALF_STEP_W-1:0] HALF_STEP_MIN = HALF_STEP_W'(2 * SAMPLE_MIN - 1);
+
   function automatic logic signed [SAMPLE_W-1:0] requantize(input logic signed [SUM_W-1:0] value,
                                                             input logic [3:0] shift);
-    logic signed [SUM_W:0] rounded;
-    logic signed [SUM_W:0] shifted;
-    if (shift == '0) begin
-      shifted = (SUM_W + 1)'(value);
-    end else begin
-      rounded = (SUM_W + 1)'(value) + ((SUM_W + 1)'(1) <<< (shift - 1'b1));
-      shifted = rounded >>> shift;
-    end
-    if (shifted > (SUM_W + 1)'(SAMPLE_MAX)) begin
+    logic signed [HALF_STEP_W-1:0] half_step;
+    half_step = $signed({value, 1'b0}) >>> shift;
+    if (half_step >= HALF_STEP_MAX) begin
       requantize = SAMPLE_W'(SAMPLE_MAX);
-    end else if (shifted < (SUM_W + 1)'(SAMPLE_MIN)) begin
+    end else if (half_step <= HALF_STEP_MIN) begin
       requantize = SAMPLE_W'(SAMPLE_MIN);
     end else begin
-      requantize = SAMPLE_W'(shifted);
+      requantize = half_step[SAMPLE_W:1] + SAMPLE_W'(half_step[0]);
     end
   endfunction
 

@@ -32,7 +32,6 @@ module lmk_tbase
   // and 136 for processing and the latch path.
   localparam int unsigned TIC_WINDOW = 1536;
   localparam int unsigned WINDOW_W = $clog2(TIC_WINDOW + 1);
-  localparam logic [TIME_W-1:0] TIC_LEAD_ROUND = TIME_W'(8 + 3);
   localparam int unsigned WORDS = REC_PAYLOAD_W / 32;
   localparam int unsigned EVENT_W = (NUM_EVENT > 1) ? $clog2(NUM_EVENT) : 1;
 
@@ -40,15 +39,18 @@ module lmk_tbase
 
   // SAMPLE COUNTER AND CYCLE TIME
   logic [TIME_W-1:0] count_q;
+  logic [TIME_W-1:0] count_inc;
   logic [TIME_W-1:0] odd_time_q;
   logic [TIME_W-1:0] cycle_time;
+
+  assign count_inc = count_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       odd_time_q <= '1;
     end else if (strobe_i) begin
-      count_q <= count_q + 1'b1;
+      count_q <= count_inc;
       odd_time_q <= {count_q[TIME_W-2:0], 1'b1};
     end
   end
@@ -67,18 +69,48 @@ module lmk_tbase
   end
 
   // TIC SOURCES
-  logic              periodic_on_q;
-  logic [TIME_W-1:0] periodic_next_q;
-  logic              periodic_due;
-  logic              request_pending_q;
-  logic [TIME_W-1:0] request_sample_q;
-  logic              request_due;
-  logic              due;
+  // The periodic sum is formed in two halves, with the upper half chosen by the carry of the
+  // lower. The period is below 2^32, so the upper half only ever adds that carry.
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned QUAD_W = HALF_W - 2;  // lower half above the two zero bits
+  localparam logic [QUAD_W+HALF_W-1:0] REQUEST_FIRST = (QUAD_W + HALF_W)'(2);  // 8 for N = 0
+
+  logic                     periodic_on_q;
+  logic [       TIME_W-1:0] periodic_next_q;
+  logic [       HALF_W-1:0] periodic_upper_inc;
+  logic [         HALF_W:0] periodic_lower_sum;
+  logic [       TIME_W-1:0] periodic_sum;
+  logic                     periodic_due;
+  logic                     request_pending_q;
+  logic [       TIME_W-1:0] request_sample_q;
+  logic [QUAD_W+HALF_W-1:0] request_next_q;  // in units of 4 samples
+  logic                     request_due;
+  logic                     due;
 
   assign periodic_due = periodic_on_q && cfg_i.tic_periodic && strobe_i
                      && (count_q == periodic_next_q);
   assign request_due = request_pending_q && strobe_i && (count_q == request_sample_q);
   assign due = periodic_due || request_due;
+
+  // Next periodic sample
+  assign periodic_upper_inc = periodic_next_q[TIME_W-1:HALF_W] + 1'b1;
+  assign periodic_lower_sum = {1'b0, periodic_next_q[HALF_W-1:0]}
+                            + {1'b0, cfg_i.tic_period[HALF_W-1:2], 2'b00};
+  assign periodic_sum = {
+    periodic_lower_sum[HALF_W] ? periodic_upper_inc : periodic_next_q[TIME_W-1:HALF_W],
+    periodic_lower_sum[HALF_W-1:0]
+  };
+
+  // Requested sample, the first multiple of 4 at or above N + 8. It is kept for the running
+  // counter value, so a request only copies it: it steps by 4 on the strobe that leaves a
+  // multiple of 4.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_next_q <= REQUEST_FIRST;
+    end else if (strobe_i && (count_q[1:0] == 2'b00)) begin
+      request_next_q <= request_next_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,14 +123,14 @@ module lmk_tbase
       if (cfg_i.tic_periodic && !periodic_on_q) begin
         periodic_next_q <= {cfg_i.tic_first[TIME_W-1:2], 2'b00};
       end else if (periodic_due) begin
-        periodic_next_q <= periodic_next_q + TIME_W'({cfg_i.tic_period[31:2], 2'b00});
+        periodic_next_q <= periodic_sum;
       end
 
       if (request_due) begin
         request_pending_q <= 1'b0;
       end else if (cfg_i.tic_request && !request_pending_q) begin
         request_pending_q <= 1'b1;
-        request_sample_q  <= (count_q + TIC_LEAD_ROUND) & ~TIME_W'(3);
+        request_sample_q  <= {request_next_q, 2'b00};
       end
     end
   end
@@ -409,6 +441,11 @@ module lmk_tbase
   `LMK_ASSERT_KNOWN(a_rec_valid_known, rec_valid_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_tic_known, tic_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_pps_known, pps_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_periodic_sum,
+              periodic_sum == periodic_next_q + TIME_W'({cfg_i.tic_period[31:2], 2'b00}), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_request_next, {request_next_q, 2'b00} == ((count_q + TIME_W'(11)) & ~TIME_W'(3)),
+              clk_i, rst_ni)
   `LMK_ASSERT(a_tic_aligned, !active_q || (tic_sample_q[1:0] == 2'b00), clk_i, rst_ni)
   `LMK_ASSERT(a_turn_range, int'(turn_q) < NUM_EVENT, clk_i, rst_ni)
   `LMK_ASSERT(a_one_take, $onehot0({take_meas, take_tic, take_event}), clk_i, rst_ni)
