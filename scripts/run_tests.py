@@ -14,7 +14,7 @@ BUILD = os.path.join(ROOT, "build", "test")
 COVERAGE = os.path.join(BUILD, "coverage")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-j", "2", "--x-assign", "unique", "--x-initial", "unique",
+    "-j", "0", "--x-assign", "unique", "--x-initial", "unique",
 ]
 UNIT_BENCHES = {
     "unit_corr": ("dv/unit/corr/corr.f", "tb"),
