@@ -123,6 +123,7 @@ Timing
 ------
 
 The longest path is the NCO step, which runs two samples in sequence.
-Per lane it contains an equality compare for the update targets, a 34-bit add for the code step, a 33-bit add for the advance and the chip wrap, so the pair is about four adder delays deep.
-The carrier adds are 64 bits wide but do not feed the epoch logic.
+Each lane forms the code and carrier sums with and without a rate update side by side from its input state, the sum of the update and the advance as one three-input add, and the late update decision only selects among them, so the pair is about two adder delays deep.
+The update targets are compared with the epoch count and its neighbours from one below to two above; lane 1 picks its match by the epoch step of lane 0, and the epoch count after the pair is picked from the counts two below to four above.
+The full block index is the high half of the sample count in blocks, less one where the bus block is above its low half, so the TIC compare on cycle 1 follows no full-width subtract.
 The sample path has one table lookup and 4-bit by 4-bit products per stage, and the skip uses two 32 x 7 bit products over three spare cycles.

@@ -28,6 +28,9 @@ module lmk_corr
   localparam int unsigned RING_W = $clog2(NUM_RING);
   localparam int unsigned SKIP_PROD_W = FRAC_W + SKIP_W + 6;
   localparam logic [BLOCK_W-1:0] SKIP_MAX = BLOCK_W'(64);
+  localparam int unsigned COUNT_HI_W = TIME_W - BLOCK_W;
+  localparam int unsigned NUM_EPOCH_STEP = 4;
+  localparam int unsigned NUM_PAIR_EPOCH = 2 * NUM_EPOCH_STEP - 1;
 
   // ROUND TIME
   logic [PHASE_W+CYCLE_W-1:0] time_q;
@@ -195,6 +198,12 @@ module lmk_corr
   end
 
   // BLOCK TIME AND TIC
+  // The full block index is the latest count whose low half is the bus block: the high half,
+  // less one when the bus block is above the low half. It is built without a full-width subtract
+  // so that the TIC compare has time after the late TIC input.
+  logic [    COUNT_HI_W-1:0] count_hi;
+  logic [    COUNT_HI_W-1:0] count_hi_dec;
+  logic                      block_borrow;
   logic [        TIME_W-1:0] full_block;
   logic [        TIME_W-1:0] tic_block;
   logic [        TIME_W-1:0] base_time_q;
@@ -202,8 +211,11 @@ module lmk_corr
   logic [SAMPLE_INDEX_W-1:0] tic_index_q;
   logic [              15:0] tic_number_q;
 
-  assign full_block = band_count_q - TIME_W'(BLOCK_W'(band_count_q[BLOCK_W-1:0] - block_q));
-  assign tic_block  = (band == BAND_GLO) ? (tic_i.sample >> 7) : (tic_i.sample >> 8);
+  assign count_hi = band_count_q[TIME_W-1:BLOCK_W];
+  assign count_hi_dec = count_hi - 1'b1;
+  assign block_borrow = band_count_q[BLOCK_W-1:0] < block_q;
+  assign full_block = {block_borrow ? count_hi_dec : count_hi, block_q};
+  assign tic_block = (band == BAND_GLO) ? (tic_i.sample >> 7) : (tic_i.sample >> 8);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,19 +257,26 @@ module lmk_corr
   end
 
   // NCO STATE
-  corr_nco_t                nco_q;
-  corr_nco_t                nco_d;
-  corr_nco_t                loaded;
-  corr_nco_t                started;
-  corr_nco_t  [        1:0] mid;
-  corr_nco_t  [        1:0] after;
-  corr_lane_t [        1:0] lane;
-  logic                     processing;
-  logic       [EPOCH_W-1:0] last_raised;
-  logic                     rate_late;
-  logic                     mode_late;
-  ctx_event_t               events_q;
-  ctx_event_t               events_d;
+  corr_nco_t                                          nco_q;
+  corr_nco_t                                          nco_d;
+  corr_nco_t                                          loaded;
+  corr_nco_t                                          started;
+  corr_nco_t        [               1:0]              mid;
+  corr_nco_t        [               1:0]              after;
+  corr_lane_t       [               1:0]              lane;
+  logic                                               processing;
+  logic             [       EPOCH_W-1:0]              last_raised;
+  logic                                               rate_late;
+  logic                                               mode_late;
+  ctx_event_t                                         events_q;
+  ctx_event_t                                         events_d;
+  logic             [NUM_EPOCH_STEP-1:0]              rate_near;
+  logic             [NUM_EPOCH_STEP-1:0]              mode_near;
+  logic                                               rate_target1;
+  logic                                               mode_target1;
+  corr_epoch_step_e [               1:0]              epoch_step;
+  logic             [NUM_PAIR_EPOCH-1:0][EPOCH_W-1:0] pair_epoch_near;
+  logic             [       EPOCH_W-1:0]              pair_epoch;
 
   assign processing = (op_q == OP_PROCESS) && pair_valid_q[1];
 
@@ -312,24 +331,71 @@ module lmk_corr
       act_q.ctx.mode.target - last_raised
   ) > 0);
 
+  // Update targets near the epoch count
+  // Lane 1 picks its target matches by the epoch step of lane 0 instead of comparing the epoch
+  // count after lane 0, which would put a full compare behind both lanes' adders.
+  always_comb begin
+    for (int k = 0; k < NUM_EPOCH_STEP; k++) begin
+      rate_near[k] = nco_q.epoch == act_q.ctx.rate_b.target - EPOCH_W'(k) + EPOCH_W'(1);
+      mode_near[k] = nco_q.epoch == act_q.ctx.mode.target - EPOCH_W'(k) + EPOCH_W'(1);
+    end
+  end
+
+  always_comb begin
+    unique case (epoch_step[0])
+      EPOCH_DEC: begin
+        rate_target1 = rate_near[0];
+        mode_target1 = mode_near[0];
+      end
+      EPOCH_INC: begin
+        rate_target1 = rate_near[2];
+        mode_target1 = mode_near[2];
+      end
+      EPOCH_INC2: begin
+        rate_target1 = rate_near[3];
+        mode_target1 = mode_near[3];
+      end
+      default: begin
+        rate_target1 = rate_near[1];
+        mode_target1 = mode_near[1];
+      end
+    endcase
+  end
+
+  // Epoch count after the pair
+  // It is selected from counts formed beside the steps, as the second lane's own increment would
+  // start only after the first lane's epoch step.
+  always_comb begin
+    for (int k = 0; k < NUM_PAIR_EPOCH; k++) begin
+      pair_epoch_near[k] = nco_q.epoch + EPOCH_W'(k) - EPOCH_W'(2);
+    end
+    pair_epoch = pair_epoch_near[epoch_step_rank(epoch_step[0])+epoch_step_rank(epoch_step[1])];
+  end
+
   lmk_corr_step u_step0 (
-      .state_i (nco_q),
-      .shadow_i(shadow),
-      .band_i  (band),
-      .active_i(processing),
-      .mid_o   (mid[0]),
-      .state_o (after[0]),
-      .lane_o  (lane[0])
+      .state_i      (nco_q),
+      .shadow_i     (shadow),
+      .band_i       (band),
+      .active_i     (processing),
+      .rate_target_i(rate_near[1]),
+      .mode_target_i(mode_near[1]),
+      .mid_o        (mid[0]),
+      .state_o      (after[0]),
+      .epoch_step_o (epoch_step[0]),
+      .lane_o       (lane[0])
   );
 
   lmk_corr_step u_step1 (
-      .state_i (after[0]),
-      .shadow_i(shadow),
-      .band_i  (band),
-      .active_i(processing),
-      .mid_o   (mid[1]),
-      .state_o (after[1]),
-      .lane_o  (lane[1])
+      .state_i      (after[0]),
+      .shadow_i     (shadow),
+      .band_i       (band),
+      .active_i     (processing),
+      .rate_target_i(rate_target1),
+      .mode_target_i(mode_target1),
+      .mid_o        (mid[1]),
+      .state_o      (after[1]),
+      .epoch_step_o (epoch_step[1]),
+      .lane_o       (lane[1])
   );
 
   // SKIP ADVANCE
@@ -403,6 +469,7 @@ module lmk_corr
       endcase
     end else if (processing) begin
       nco_d = after[1];
+      nco_d.epoch = pair_epoch;
       events_d.rate_applied = events_q.rate_applied || lane[0].rate_hit || lane[1].rate_hit;
       events_d.mode_applied = events_q.mode_applied || lane[0].mode_hit || lane[1].mode_hit;
     end else if ((op_q == OP_SKIP) && (skip_step_q == 2'd1)) begin
@@ -518,13 +585,15 @@ module lmk_corr
   corr_lane_t                      dump_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [SAMPLE_INDEX_W-1:0] dump_index;
+  logic       [        TIME_W-1:0] dump_offset;
   dump_t                           dump_q;
 
-  assign dump_now   = processing && (lane[0].dump || lane[1].dump);
-  assign dump_lane  = lane[1].dump;
-  assign dump_mid   = mid[dump_lane];
-  assign dump_info  = lane[dump_lane];
+  assign dump_now = processing && (lane[0].dump || lane[1].dump);
+  assign dump_lane = lane[1].dump;
+  assign dump_mid = mid[dump_lane];
+  assign dump_info = lane[dump_lane];
   assign dump_index = {pair_index_q, dump_lane};
+  assign dump_offset = (band == BAND_GLO) ? TIME_W'({dump_index, 1'b0}) : TIME_W'({dump_index, 2'b00});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -538,8 +607,8 @@ module lmk_corr
         stage_q.slot <= act_q.slot;
         stage_q.generation <= act_q.generation;
         stage_q.band <= band;
-        stage_q.sample_time <= base_time_q + ((band == BAND_GLO) ? TIME_W'({dump_index, 1'b0})
-                                                                 : TIME_W'({dump_index, 2'b00}));
+        // The offset is ORed in, as the base time is a whole block with its low bits clear
+        stage_q.sample_time <= base_time_q | dump_offset;
         stage_q.epoch <= dump_info.epoch_raised;
         stage_q.int_len <= dump_info.int_len;
         stage_q.profile <= dump_info.profile;
@@ -698,6 +767,19 @@ module lmk_corr
       clk_i, rst_ni)
   `LMK_ASSERT(step_no_double_behind,
               processing |-> !(mid[0].behind && nco_q.behind && lane[0].rate_hit), clk_i, rst_ni)
+  `LMK_ASSERT(
+      dump_offset_clear,
+      dump_now |-> ((band == BAND_GLO) ? (base_time_q[6:0] == '0) : (base_time_q[7:0] == '0)),
+      clk_i, rst_ni)
+  `LMK_ASSERT(epoch_step_lane0, after[0].epoch == epoch_stepped(nco_q.epoch, epoch_step[0]), clk_i,
+              rst_ni)
+  `LMK_ASSERT(epoch_step_lane1, after[1].epoch == epoch_stepped(after[0].epoch, epoch_step[1]),
+              clk_i, rst_ni)
+  `LMK_ASSERT(pair_epoch_match, pair_epoch == after[1].epoch, clk_i, rst_ni)
+  `LMK_ASSERT(lane1_rate_target, rate_target1 == (after[0].epoch == act_q.ctx.rate_b.target),
+              clk_i, rst_ni)
+  `LMK_ASSERT(lane1_mode_target, mode_target1 == (after[0].epoch == act_q.ctx.mode.target), clk_i,
+              rst_ni)
   `LMK_COVER(cover_epoch_lane1, processing && lane[1].epoch, clk_i, rst_ni)
   `LMK_COVER(cover_skip, op_q == OP_SKIP, clk_i, rst_ni)
   `LMK_COVER(cover_latch, latch_now, clk_i, rst_ni)

@@ -30,6 +30,14 @@ package lmk_corr_pkg;
     OP_STATUS  = 3'd4
   } corr_op_e;
 
+  // Change of the epoch count over one sample
+  typedef enum logic [1:0] {
+    EPOCH_SAME = 2'd0,
+    EPOCH_DEC  = 2'd1,
+    EPOCH_INC  = 2'd2,
+    EPOCH_INC2 = 2'd3
+  } corr_epoch_step_e;
+
   // Working NCO and counter state of the served slot
   typedef struct packed {
     logic [PHASE64_W-1:0] carr_phase;
@@ -107,6 +115,26 @@ package lmk_corr_pkg;
     logic       take_partial;
     logic [1:0] integrate;     // per lane
   } corr_acc_ev_t;
+
+  function automatic logic [EPOCH_W-1:0] epoch_stepped(input logic [EPOCH_W-1:0] epoch,
+                                                       input corr_epoch_step_e step);
+    unique case (step)
+      EPOCH_DEC: return epoch - 1'b1;
+      EPOCH_INC: return epoch + 1'b1;
+      EPOCH_INC2: return epoch + EPOCH_W'(2);
+      default: return epoch;
+    endcase
+  endfunction
+
+  // Epoch step as a count from one below
+  function automatic logic [2:0] epoch_step_rank(input corr_epoch_step_e step);
+    unique case (step)
+      EPOCH_DEC: return 3'd0;
+      EPOCH_INC: return 3'd2;
+      EPOCH_INC2: return 3'd3;
+      default: return 3'd1;
+    endcase
+  endfunction
 
   function automatic logic [CHIP_W-1:0] code_len(input band_e band);
     return (band == BAND_GLO) ? CHIP_W'(GLO_CODE_LEN) : CHIP_W'(GPS_CODE_LEN);

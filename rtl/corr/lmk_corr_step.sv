@@ -4,38 +4,72 @@ module lmk_corr_step
   import lmk_ctx_pkg::*;
   import lmk_corr_pkg::*;
 (
-    input  corr_nco_t    state_i,
-    input  corr_shadow_t shadow_i,
-    input  band_e        band_i,
-    input  logic         active_i,  // the sample belongs to a processed block
-    output corr_nco_t    mid_o,     // after the updates, before the advance
-    output corr_nco_t    state_o,
-    output corr_lane_t   lane_o
+    input  corr_nco_t        state_i,
+    input  corr_shadow_t     shadow_i,
+    input  band_e            band_i,
+    input  logic             active_i,       // the sample belongs to a processed block
+    input  logic             rate_target_i,  // the state's epoch is the rate target
+    input  logic             mode_target_i,  // the state's epoch is the mode target
+    output corr_nco_t        mid_o,          // after the updates, before the advance
+    output corr_nco_t        state_o,
+    output corr_epoch_step_e epoch_step_o,
+    output corr_lane_t       lane_o
 );
 
   `include "lmk_assert.svh"
 
+  localparam int unsigned CODE_STEP_SHIFT = 17;
+  localparam int unsigned CARR_STEP_SHIFT = 16;
+
   logic [CHIP_W-1:0] len;
   assign len = code_len(band_i);
 
-  corr_nco_t                s_epoch;
-  corr_nco_t                s_count;
-  corr_nco_t                s_mode;
-  corr_nco_t                s_rate;
-  corr_nco_t                s_adv;
-  logic                     epoch;
-  logic                     started_before;
-  logic                     dump_count;
-  logic                     take;
-  logic                     restart_count;
-  logic                     mode_hit;
-  logic                     rate_hit;
-  logic                     short_int;
-  logic signed [FRAC_W+1:0] code_sum;
-  logic        [  FRAC_W:0] adv_sum;
-  logic        [  MS_W-1:0] ms_current;
-  logic        [   TAP_W:0] offset;
-  logic        [   TAP_W:0] early_sum;
+  corr_nco_t                 s_epoch;
+  corr_nco_t                 s_count;
+  corr_nco_t                 s_mode;
+  corr_nco_t                 s_rate;
+  corr_nco_t                 s_adv;
+  logic                      epoch;
+  logic                      started_before;
+  logic                      dump_count;
+  logic                      take;
+  logic                      restart_count;
+  logic                      mode_hit;
+  logic                      rate_hit;
+  logic                      short_int;
+  logic      [   FRAC_W-1:0] step_lo;
+  logic                      step_neg;
+  logic      [     FRAC_W:0] step_sum;
+  logic                      code_back;
+  logic                      code_fwd;
+  logic      [   FRAC_W+1:0] hit_xor;
+  logic      [   FRAC_W+1:0] hit_maj;
+  logic      [   FRAC_W+1:0] hit_sum;
+  logic                      hit_carry;
+  logic      [     FRAC_W:0] miss_sum;
+  logic      [PHASE64_W-1:0] carr_step;
+  logic      [PHASE64_W-1:0] carr_rate_a;
+  logic      [PHASE64_W-1:0] carr_hit_mid;
+  logic      [PHASE64_W-1:0] carr_maj;
+  logic      [PHASE64_W-1:0] carr_hit_adv;
+  logic      [PHASE64_W-1:0] carr_miss_adv;
+  logic                      chip_zero;
+  logic                      chip_last;
+  logic      [   CHIP_W-1:0] chip_dec;
+  logic      [   CHIP_W-1:0] chip_inc;
+  logic                      wrap_back;
+  logic                      wrap_fwd;
+  logic      [   CHIP_W-1:0] rate_chip;
+  logic      [   CHIP_W-1:0] rate_chip_next;
+  logic                      rate_chip_last;
+  logic      [  EPOCH_W-1:0] epoch_dec;
+  logic      [  EPOCH_W-1:0] epoch_inc;
+  logic      [  EPOCH_W-1:0] epoch_inc2;
+  logic                      adv_carry;
+  logic                      adv_last;
+  logic      [     MS_W-1:0] ms_current;
+  logic      [      TAP_W:0] offset;
+  logic      [      TAP_W:0] early_sum;
 
   // EPOCH TEST
   always_comb begin
@@ -80,7 +114,7 @@ module lmk_corr_step
   end
 
   // MODE UPDATE
-  assign mode_hit  = epoch && s_count.mode_pend && (s_count.epoch == shadow_i.mode.target);
+  assign mode_hit  = epoch && s_count.mode_pend && mode_target_i;
   assign short_int = mode_hit && started_before && !dump_count;
 
   always_comb begin
@@ -109,41 +143,77 @@ module lmk_corr_step
   end
 
   // RATE UPDATE
-  assign rate_hit = epoch && s_mode.rate_pend && (s_mode.epoch == shadow_i.rate_b.target);
-  assign code_sum = $signed(
-      {2'b00, s_mode.code_frac}
-  ) + ($signed(
-      {{(FRAC_W + 2 - STEP_W) {shadow_i.rate_b.code_step[STEP_W-1]}}, shadow_i.rate_b.code_step}
-  ) <<< 17);
+  // The code and carrier sums of an update and of the advance after it are formed side by side
+  // from the state, and the late update decision only selects, so that the second lane starts
+  // one adder after the first.
+  assign rate_hit = epoch && s_mode.rate_pend && rate_target_i;
+
+  // Code fraction
+  assign step_lo = FRAC_W'(shadow_i.rate_b.code_step) << CODE_STEP_SHIFT;
+  assign step_neg = shadow_i.rate_b.code_step[STEP_W-1];
+  assign step_sum = {1'b0, s_mode.code_frac} + {1'b0, step_lo};
+  assign code_back = step_neg && !step_sum[FRAC_W];
+  assign code_fwd = !step_neg && step_sum[FRAC_W];
+  assign hit_xor = {2'b00, s_mode.code_frac ^ step_lo ^ shadow_i.rate_a.code_rate};
+  assign hit_maj = {
+    1'b0,
+    (s_mode.code_frac & step_lo) | (s_mode.code_frac & shadow_i.rate_a.code_rate)
+                        | (step_lo & shadow_i.rate_a.code_rate),
+    1'b0
+  };
+  assign hit_sum = hit_xor + hit_maj;
+  assign hit_carry = step_sum[FRAC_W] ? hit_sum[FRAC_W+1] : hit_sum[FRAC_W];
+  assign miss_sum = {1'b0, s_mode.code_frac} + {1'b0, s_mode.code_rate};
+
+  // Carrier phase
+  assign carr_step = PHASE64_W'($signed(shadow_i.rate_b.carr_step)) << CARR_STEP_SHIFT;
+  assign carr_rate_a = PHASE64_W'($signed(shadow_i.rate_a.carr_rate));
+  assign carr_hit_mid = s_mode.carr_phase + carr_step;
+  assign carr_maj = (s_mode.carr_phase & carr_step) | (s_mode.carr_phase & carr_rate_a)
+                  | (carr_step & carr_rate_a);
+  assign carr_hit_adv = (s_mode.carr_phase ^ carr_step ^ carr_rate_a) + (carr_maj << 1);
+  assign carr_miss_adv = s_mode.carr_phase + PHASE64_W'($signed(s_mode.carr_rate));
+
+  // Chip candidates
+  assign chip_zero = s_mode.chip == '0;
+  assign chip_last = s_mode.chip == len - 1'b1;
+  assign chip_dec = chip_zero ? len - 1'b1 : s_mode.chip - 1'b1;
+  assign chip_inc = chip_last ? '0 : s_mode.chip + 1'b1;
+  assign wrap_back = code_back && chip_zero;
+  assign wrap_fwd = code_fwd && chip_last;
+  assign rate_chip = code_back ? chip_dec : code_fwd ? chip_inc : s_mode.chip;
+  assign rate_chip_next = code_back ? chip_dec + 1'b1 : code_fwd ? chip_inc + 1'b1
+                                                                 : s_mode.chip + 1'b1;
+  assign rate_chip_last = code_back ? (chip_zero || (s_mode.chip == len))
+                        : code_fwd ? (chip_last ? (len == CHIP_W'(1)) : (s_mode.chip == len - CHIP_W'(2)))
+                        : chip_last;
+
+  // Epoch candidates
+  assign epoch_dec = s_mode.epoch - 1'b1;
+  assign epoch_inc = s_mode.epoch + 1'b1;
+  assign epoch_inc2 = s_mode.epoch + EPOCH_W'(2);
 
   always_comb begin
     s_rate = s_mode;
     if (rate_hit) begin
       s_rate.carr_rate = shadow_i.rate_a.carr_rate;
       s_rate.code_rate = shadow_i.rate_a.code_rate;
-      s_rate.carr_phase = s_mode.carr_phase +
-          (PHASE64_W'($signed(shadow_i.rate_b.carr_step)) << 16);
-      s_rate.code_frac = code_sum[FRAC_W-1:0];
-      if (code_sum[FRAC_W+1]) begin
+      s_rate.carr_phase = carr_hit_mid;
+      s_rate.code_frac = step_sum[FRAC_W-1:0];
+      s_rate.chip = rate_chip;
+      if (code_back) begin
         s_rate.wpos = s_mode.wpos - 1'b1;
-        if (s_mode.chip == '0) begin
-          s_rate.chip   = len - 1'b1;
-          s_rate.epoch  = s_mode.epoch - 1'b1;
-          s_rate.ahead  = 1'b0;
-          s_rate.behind = !s_mode.ahead;
-        end else begin
-          s_rate.chip = s_mode.chip - 1'b1;
-        end
-      end else if (code_sum[FRAC_W]) begin
+      end else if (code_fwd) begin
         s_rate.wpos = s_mode.wpos + 1'b1;
-        if (s_mode.chip == len - 1'b1) begin
-          s_rate.chip   = '0;
-          s_rate.epoch  = s_mode.epoch + 1'b1;
-          s_rate.behind = 1'b0;
-          s_rate.ahead  = !s_mode.behind;
-        end else begin
-          s_rate.chip = s_mode.chip + 1'b1;
-        end
+      end
+      if (wrap_back) begin
+        s_rate.epoch  = epoch_dec;
+        s_rate.ahead  = 1'b0;
+        s_rate.behind = !s_mode.ahead;
+      end else if (wrap_fwd) begin
+        s_rate.epoch  = epoch_inc;
+        s_rate.behind = 1'b0;
+        s_rate.ahead  = !s_mode.behind;
       end
       s_rate.rate_applied = shadow_i.rate_req;
       s_rate.rate_pend = 1'b0;
@@ -184,27 +254,51 @@ module lmk_corr_step
   end
 
   // ADVANCE
-  assign adv_sum = {1'b0, s_rate.code_frac} + {1'b0, s_rate.code_rate};
+  assign adv_carry = rate_hit ? hit_carry : miss_sum[FRAC_W];
+  assign adv_last  = rate_hit ? rate_chip_last : chip_last;
 
   always_comb begin
     s_adv = s_rate;
     if (active_i) begin
-      s_adv.carr_phase = s_rate.carr_phase + PHASE64_W'($signed(s_rate.carr_rate));
-      s_adv.code_frac  = adv_sum[FRAC_W-1:0];
-      if (adv_sum[FRAC_W]) begin
+      s_adv.carr_phase = rate_hit ? carr_hit_adv : carr_miss_adv;
+      s_adv.code_frac  = rate_hit ? hit_sum[FRAC_W-1:0] : miss_sum[FRAC_W-1:0];
+      if (adv_carry) begin
         s_adv.wpos = s_rate.wpos + 1'b1;
-        if (s_rate.chip == len - 1'b1) begin
+        if (adv_last) begin
           s_adv.chip   = '0;
-          s_adv.epoch  = s_rate.epoch + 1'b1;
           s_adv.behind = 1'b0;
           s_adv.ahead  = !s_rate.behind;
+          if (rate_hit && wrap_back) begin
+            s_adv.epoch = s_mode.epoch;
+          end else if (rate_hit && wrap_fwd) begin
+            s_adv.epoch = epoch_inc2;
+          end else begin
+            s_adv.epoch = epoch_inc;
+          end
         end else begin
-          s_adv.chip = s_rate.chip + 1'b1;
+          s_adv.chip = rate_hit ? rate_chip_next : s_mode.chip + 1'b1;
         end
       end
     end
   end
 
   assign state_o = s_adv;
+
+  always_comb begin
+    epoch_step_o = EPOCH_SAME;
+    if (active_i && adv_carry && adv_last) begin
+      if (rate_hit && wrap_back) begin
+        epoch_step_o = EPOCH_SAME;
+      end else if (rate_hit && wrap_fwd) begin
+        epoch_step_o = EPOCH_INC2;
+      end else begin
+        epoch_step_o = EPOCH_INC;
+      end
+    end else if (rate_hit && wrap_back) begin
+      epoch_step_o = EPOCH_DEC;
+    end else if (rate_hit && wrap_fwd) begin
+      epoch_step_o = EPOCH_INC;
+    end
+  end
 
 endmodule
