@@ -107,6 +107,7 @@ The load of the next slot uses fixed cycles, and the other clients take the free
 A shared access (read, corrected write-back or host merge) takes three consecutive port cycles and nothing else reaches the bank in between, so it is atomic.
 It starts no earlier than cycle 11 and no later than cycle 63, so it always ends before the next load read on cycle 2.
 It also waits while a load write-back or a store drain is pending.
+A shared access may start in the cycle a store arrives, and that store's drain follows the access.
 The host and the scrubber have one shared access between them, and its owner keeps it until it ends.
 Only the owner sees the end of its access: a request waiting behind the other agent's access is not answered by it, and reaches the bank after it.
 A plain write (commit or arm) takes one port cycle.

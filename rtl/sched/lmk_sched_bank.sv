@@ -23,6 +23,7 @@ module lmk_sched_bank
   `include "lmk_assert.svh"
 
   localparam int unsigned STATE_WORDS = 4;
+  localparam int unsigned DRAIN_CYCLES = 23;  // store to drained, at most
 
   typedef enum logic [1:0] {
     STEP_IDLE    = 2'd0,
@@ -95,6 +96,14 @@ module lmk_sched_bank
   logic use_fix;
   logic use_drain;
   logic use_agent_finish;
+  logic use_agent_start;
+  logic own_req;  // a scheduled step holds the port
+  logic own_we;
+  logic [BANK_ADDR_W-1:0] own_addr;
+  logic [CTX_WORD_W-1:0] own_wdata;
+  logic [CTX_CHECK_W-1:0] own_check;
+  read_owner_e own_read;
+  logic [CTX_CHECK_W-1:0] start_check;
 
   bank_err_t err_q;
 
@@ -115,6 +124,8 @@ module lmk_sched_bank
   // Fixed order: initialization, load reads, the shared agent's locked steps, write-back of
   // corrected load words, store drain, then a new shared access. The agent never starts in the
   // cycles where its three steps could reach the next load read.
+  // A new shared access may start in the cycle a store arrives, so that the store port feeds
+  // flops only. The drain then waits for the access, as for one started a cycle earlier.
   assign load_go = ctl_i.load_first && life_i[ctl_i.load_phase].load;
   assign load_read = ctl_i.load_read && (ctl_i.load_first ? load_go : load_busy_q);
   assign agent_locked = (step_q == STEP_CAPTURE) || (step_q == STEP_FINISH);
@@ -126,7 +137,7 @@ module lmk_sched_bank
       && (|drain_mask_q);
   assign agent_grant = agent_req_i.valid && (agent_req_i.engine == ENGINE_W'(ENGINE))
       && (step_q == STEP_IDLE) && ctl_i.shared_open && !ctl_i.init && !ctl_i.load_read
-      && !(|fix_mask_q) && !(|drain_mask_q) && !store_accept;
+      && !(|fix_mask_q) && !(|drain_mask_q);
   assign agent_skip = (agent_req_i.kind == AGENT_SCRUB) && ctx_is_state(
       agent_req_i.word
   ) && held_q[agent_req_i.phase];
@@ -146,58 +157,74 @@ module lmk_sched_bank
     end
   end
 
+  // Scheduled steps
   always_comb begin
-    ram_req = 1'b0;
-    ram_we = 1'b0;
-    ram_addr = '0;
-    ram_wdata = '0;
-    read_owner_d = READ_NONE;
+    own_req = 1'b0;
+    own_we = 1'b0;
+    own_addr = '0;
+    own_wdata = '0;
+    own_read = READ_NONE;
 
     if (ctl_i.init) begin
-      ram_req  = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = ctl_i.init_addr;
+      own_req  = 1'b1;
+      own_we   = 1'b1;
+      own_addr = ctl_i.init_addr;
     end else if (load_read) begin
-      ram_req = 1'b1;
-      ram_addr = {ctl_i.load_phase, ctl_i.load_word};
-      read_owner_d = READ_LOAD;
+      own_req  = 1'b1;
+      own_addr = {ctl_i.load_phase, ctl_i.load_word};
+      own_read = READ_LOAD;
     end else if (use_agent_finish) begin
-      ram_addr = {agent_q.phase, agent_q.word};
+      own_addr = {agent_q.phase, agent_q.word};
       if (agent_q.kind == AGENT_MODIFY) begin
-        ram_req = 1'b1;
-        ram_we = 1'b1;
-        ram_wdata = (agent_data_q & ~agent_q.wmask) | (agent_q.wdata & agent_q.wmask);
+        own_req = 1'b1;
+        own_we = 1'b1;
+        own_wdata = (agent_data_q & ~agent_q.wmask) | (agent_q.wdata & agent_q.wmask);
       end else if (agent_corrected_q && !agent_held_state) begin
-        ram_req = 1'b1;
-        ram_we = 1'b1;
-        ram_wdata = agent_data_q;
+        own_req = 1'b1;
+        own_we = 1'b1;
+        own_wdata = agent_data_q;
       end
     end else if (use_fix) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = {load_phase_q, fix_word};
-      ram_wdata = load_buf_q[fix_word];
+      own_req = 1'b1;
+      own_we = 1'b1;
+      own_addr = {load_phase_q, fix_word};
+      own_wdata = load_buf_q[fix_word];
     end else if (use_drain) begin
-      ram_req = 1'b1;
-      ram_we = 1'b1;
-      ram_addr = {drain_phase_q, CTX_ADDR_W'(CTX_CARR) + CTX_ADDR_W'(drain_index)};
-      ram_wdata = store_buf_q[drain_index*CTX_WORD_W+:CTX_WORD_W];
-    end else if (agent_grant && !agent_skip) begin
-      ram_req = 1'b1;
-      ram_we = (agent_req_i.kind == AGENT_WRITE);
-      ram_addr = {agent_req_i.phase, agent_req_i.word};
-      ram_wdata = agent_req_i.wdata;
-      if (agent_req_i.kind != AGENT_WRITE) begin
-        read_owner_d = READ_AGENT;
-      end
+      own_req = 1'b1;
+      own_we = 1'b1;
+      own_addr = {drain_phase_q, CTX_ADDR_W'(CTX_CARR) + CTX_ADDR_W'(drain_index)};
+      own_wdata = store_buf_q[drain_index*CTX_WORD_W+:CTX_WORD_W];
     end
   end
 
   // STORAGE
-  lmk_secded_enc u_enc (
-      .data_i (ram_wdata),
-      .check_o(ram_check)
+  // Each source is encoded before the port select, so that the late grant of a new shared access
+  // steers a finished codeword instead of feeding the encoder.
+  lmk_secded_enc u_enc_own (
+      .data_i (own_wdata),
+      .check_o(own_check)
   );
+
+  lmk_secded_enc u_enc_start (
+      .data_i (agent_req_i.wdata),
+      .check_o(start_check)
+  );
+
+  // A grant needs an idle port and a finished agent, so the two sources never overlap and are
+  // merged by OR.
+  assign use_agent_start = agent_grant && !agent_skip;
+
+  always_comb begin
+    ram_req = own_req || use_agent_start;
+    ram_we = own_we || (use_agent_start && (agent_req_i.kind == AGENT_WRITE));
+    ram_addr = own_addr | (use_agent_start ? {agent_req_i.phase, agent_req_i.word} : '0);
+    ram_wdata = own_wdata | (use_agent_start ? agent_req_i.wdata : '0);
+    ram_check = own_check | (use_agent_start ? start_check : '0);
+    read_owner_d = own_read;
+    if (use_agent_start && (agent_req_i.kind != AGENT_WRITE)) begin
+      read_owner_d = READ_AGENT;
+    end
+  end
 
   lmk_ram_sp #(
       .DEPTH(BANK_WORDS),
@@ -376,6 +403,8 @@ module lmk_sched_bank
   `LMK_ASSERT(a_store_owned, store_valid_i |-> (|store_hit), clk_i, rst_ni)
   `LMK_ASSERT(a_store_held, store_accept |-> held_q[store_phase], clk_i, rst_ni)
   `LMK_ASSERT(a_store_spacing, store_accept |-> (drain_mask_q == '0), clk_i, rst_ni)
+  `LMK_ASSERT(a_drain_bound, store_accept |-> ##[1:DRAIN_CYCLES] (drain_mask_q == '0), clk_i,
+              rst_ni)
   `LMK_ASSERT(a_agent_clear_of_load, agent_locked |-> !ctl_i.load_read, clk_i, rst_ni)
   `LMK_ASSERT(a_fix_before_store,
               (store_accept && (store_phase == load_phase_q)) |-> !(|fix_mask_q), clk_i, rst_ni)
@@ -398,6 +427,11 @@ module lmk_sched_bank
   `LMK_ASSERT(a_held_state_writer,
               !(ram_we && use_agent_finish && (agent_q.kind != AGENT_MODIFY) && ctx_is_state(
               agent_q.word) && held_q[agent_q.phase]), clk_i, rst_ni)
+  `LMK_ASSERT(a_port_exclusive, use_agent_start |-> !own_req, clk_i, rst_ni)
+  `LMK_PROVE(
+      p_port_exclusive,
+      !use_agent_start || !(ctl_i.init || load_read || use_agent_finish || use_fix || use_drain),
+      clk_i, rst_ni)
   `LMK_PROVE(p_agent_atomic, !agent_locked || !(use_fix || use_drain || load_read), clk_i, rst_ni)
   `LMK_COVER(c_fix, use_fix, clk_i, rst_ni)
   `LMK_COVER(c_skip, agent_grant && agent_skip, clk_i, rst_ni)
