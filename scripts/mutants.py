@@ -411,7 +411,13 @@ def copy_tree(destination):
         return [name for name in names if name == "__pycache__"]
     if os.path.exists(destination):
         shutil.rmtree(destination)
-    shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)
+    # A clone holds the committed tree, so work in progress never leaks into a run.
+    if os.path.isdir(os.path.join(ROOT, ".git")):
+        os.makedirs(destination)
+        archive = subprocess.run(["git", "-C", ROOT, "archive", "HEAD"], check=True, capture_output=True)
+        subprocess.run(["tar", "-x", "-C", destination], input=archive.stdout, check=True)
+    else:
+        shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)
 
 
 def apply_row(row, destination):
