@@ -12,6 +12,16 @@ typedef struct {
 } lmk_model_done_t;
 
 typedef struct {
+  int unsigned     slot;
+  bit              rate;
+  longint unsigned commit_cycle;
+  bit [31:0]       target;
+  bit              late;
+  bit [31:0]       epoch;            // last epoch raised when the update was applied or dropped
+  longint unsigned round_start;
+} lmk_model_outcome_t;
+
+typedef struct {
   lmk_model_tic_t  tic;
   longint unsigned due_cycle;
   bit              due_seen;
@@ -39,6 +49,10 @@ class lmk_model_track;
   int unsigned      overruns;
   int unsigned      late_total;
   int unsigned      borrows[2];        // code steps that left an epoch behind, by band
+  int unsigned      skips;             // blocks processed as an overrun skip, all slots
+  longint unsigned  skip_samples[NUM_SLOT][$];  // first input sample of every block processed as a skip
+  longint unsigned  overrun_cycles[$]; // cycle of every early GLONASS block
+  lmk_model_outcome_t outcomes[$];     // every update applied or dropped, in order
 
   lmk_model_rec     expect_slot[NUM_SLOT][$];  // dumps and status records
   lmk_model_rec     expect_meas[NUM_SLOT][$];
@@ -102,6 +116,7 @@ class lmk_model_track;
       longint unsigned last_end = rounds[$].start + ROUND_CYCLES;
       if (last_end > done_cycle + 1) begin
         overruns++;
+        overrun_cycles.push_back(done_cycle);
         // A round is already queued behind the running one, so this block only counts.
         if (rounds[$].start > done_cycle) return;
         round.start = last_end;
@@ -235,6 +250,19 @@ class lmk_model_track;
     return count[0];
   endfunction
 
+  function void note_outcome(lmk_model_slot slot, bit rate, lmk_model_commit_t commit, bit dropped,
+                            int r);
+    lmk_model_outcome_t outcome;
+    outcome.slot = slot.index;
+    outcome.rate = rate;
+    outcome.commit_cycle = commit.cycle;
+    outcome.target = rate ? commit.rate_b.target : commit.mode.target;
+    outcome.late = dropped;
+    outcome.epoch = slot.last_raised;
+    outcome.round_start = rounds[r].start;
+    outcomes.push_back(outcome);
+  endfunction
+
   function void late(lmk_model_slot slot, bit rate, bit req);
     late_total++;
     slot.late_count++;
@@ -271,6 +299,8 @@ class lmk_model_track;
     // OVERRUN
     if (skipped > 0) begin
       longint unsigned count = 64 * (skipped + 1);
+      skips++;
+      skip_samples[slot.index].push_back(block * BLOCK_LEN * d);
       slot.carr += slot.sext_rate(slot.carr_rate) * count;
       slot.code_advance(count);
       if ($signed(slot.epoch - slot.last_raised) > 0) begin
@@ -280,8 +310,14 @@ class lmk_model_track;
       slot.next_block = block + 1;
       slot.started = 0;
       slot.invalid = 1;
-      if (rate_pending && $signed(rate_c.rate_b.target - slot.last_raised) <= 0) late(slot, 1, rate_req);
-      if (mode_pending && $signed(mode_c.mode.target - slot.last_raised) <= 0) late(slot, 0, mode_req);
+      if (rate_pending && $signed(rate_c.rate_b.target - slot.last_raised) <= 0) begin
+        late(slot, 1, rate_req);
+        note_outcome(slot, 1, rate_c, 1, r);
+      end
+      if (mode_pending && $signed(mode_c.mode.target - slot.last_raised) <= 0) begin
+        late(slot, 0, mode_req);
+        note_outcome(slot, 0, mode_c, 1, r);
+      end
       note_applied(slot, old_rate, old_mode, phase_start);
       return;
     end
@@ -289,10 +325,12 @@ class lmk_model_track;
     // LATE UPDATES
     if (rate_pending && $signed(rate_c.rate_b.target - slot.last_raised) <= 0) begin
       late(slot, 1, rate_req);
+      note_outcome(slot, 1, rate_c, 1, r);
       rate_pending = 0;
     end
     if (mode_pending && $signed(mode_c.mode.target - slot.last_raised) <= 0) begin
       late(slot, 0, mode_req);
+      note_outcome(slot, 0, mode_c, 1, r);
       mode_pending = 0;
     end
 
@@ -345,6 +383,7 @@ class lmk_model_track;
           if (mode_c.mode.align) slot.ms_in_bit = mode_c.mode.ms_in_bit;
           restart(slot);
           slot.mode_applied = mode_req;
+          note_outcome(slot, 0, mode_c, 0, r);
           mode_pending = 0;
         end
         if (rate_pending && rate_c.rate_b.target == slot.epoch) begin
@@ -356,6 +395,7 @@ class lmk_model_track;
           slot.code_add(longint'(rate_c.rate_b.code_step) * (longint'(1) << 17));
           if (slot.epoch != slot.last_raised) borrows[slot.band]++;
           slot.rate_applied = rate_req;
+          note_outcome(slot, 1, rate_c, 0, r);
           rate_pending = 0;
         end
         if (dump != null) finish_dump(slot, dump, dump_short, done);
@@ -588,6 +628,19 @@ class lmk_model_track;
     state.latched = 0;
     state.expected = 0;
     tics.push_back(state);
+  endfunction
+
+  // Start of the round running in the given cycle, or of the last one begun before it
+  function longint unsigned round_of(longint unsigned cycle);
+    longint unsigned start = 0;
+    foreach (rounds[r]) if (rounds[r].start <= cycle) start = rounds[r].start;
+    return start;
+  endfunction
+
+  function int unsigned overruns_before(longint unsigned cycle);
+    int unsigned count = 0;
+    foreach (overrun_cycles[o]) if (overrun_cycles[o] < cycle) count++;
+    return count;
   endfunction
 
   // Start of the round that carries a GLONASS block, for a strobe every second cycle from now on

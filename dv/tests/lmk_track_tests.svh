@@ -34,6 +34,15 @@ typedef struct {
   int unsigned profile;
 } lmk_track_arm_t;
 
+// Accepted commit and the outcome the test expects: 0 applied on target, 1 late, 2 left to the model
+typedef struct {
+  int unsigned     slot;
+  bit              rate;
+  longint unsigned b_cycle;
+  bit [31:0]       target;
+  int              expect_late;
+} lmk_track_commit_t;
+
 class lmk_track_bench;
 
   lmk_env              env;
@@ -51,6 +60,8 @@ class lmk_track_bench;
   lmk_record           drained[$];
   longint unsigned     begin_cycle;
   int unsigned         failures;
+  lmk_track_commit_t   commits[$];
+  int unsigned         counted_errors[int];   // error codes checked by the test, not the scoreboard
 
   function new(lmk_env env, string name);
     this.env = env;
@@ -347,15 +358,33 @@ class lmk_track_bench;
     if (observed.size() > 0 && observed[0].seq != 0)
       fail($sformatf("first record has sequence %0d, expected 0", observed[0].seq));
     sb.allow_late_errors = model.late_total > 0;
-    sb.check(model, observed, settle);
+    if (counted_errors.size() == 0) sb.check(model, observed, settle);
+    else begin
+      lmk_model_rec kept[$];
+      foreach (counted_errors[code]) counted_errors[code] = 0;
+      foreach (observed[o]) begin
+        if (o > 0 && observed[o].seq != observed[o-1].seq + 1)
+          fail($sformatf("sequence gap at ring record %0d: %0d after %0d", o, observed[o].seq,
+                         observed[o-1].seq));
+        if (observed[o].kind == REC_ERROR && counted_errors.exists(int'(observed[o].aux)))
+          counted_errors[int'(observed[o].aux)] += observed[o].word[0];
+        else kept.push_back(observed[o]);
+      end
+      sb.check(model, kept, settle, 1'b1);
+    end
     foreach (sb.messages[m]) fail(sb.messages[m]);
+    // Late events of one phase may share a pulse, and so one count in the error records
     begin
       int unsigned late_pulses = 0;
+      int unsigned phases[longint];
       foreach (observed[o])
         if (observed[o].kind == REC_ERROR && observed[o].aux == ERR_LATE_UPDATE) late_pulses += observed[o].word[0];
-      if (late_pulses != model.late_total)
-        fail($sformatf("error records report %0d late updates, the model %0d", late_pulses,
-                       model.late_total));
+      foreach (model.outcomes[u])
+        if (model.outcomes[u].late)
+          phases[longint'(model.outcomes[u].round_start) * 4 + model.outcomes[u].slot / NUM_ENGINE] = 1;
+      if (late_pulses > model.late_total || late_pulses < phases.size())
+        fail($sformatf("error records report %0d late pulses, the model %0d late updates in %0d phases",
+                       late_pulses, model.late_total, phases.size()));
     end
     $display("%s: %0d records compared, %0d DUT records, %0d late updates in the model", name,
              sb.compared, observed.size(), model.late_total);
@@ -373,6 +402,115 @@ class lmk_track_bench;
     out.delete();
     foreach (list[o]) if (list[o].kind == REC_DUMP && list[o].slot == slot) out.push_back(list[o]);
   endfunction
+
+  // ROUND TIMING
+  // The model knows every round begun so far. Later rounds follow every 256 cycles while the
+  // strobe is nominal.
+  function longint unsigned next_round_cycle(int unsigned offset, int unsigned margin);
+    longint unsigned start = model.rounds[$].start;
+    longint unsigned t = env.cycle() + margin;
+    if (t < start + offset) return start + offset;
+    return t + (ROUND_CYCLES - (t - start - offset) % ROUND_CYCLES) % ROUND_CYCLES;
+  endfunction
+
+  // Round that processes the block holding the epoch sample of a target, from the slot's state at
+  // its next block. The code rate must not change before the target.
+  function longint unsigned epoch_round(int unsigned index, bit [31:0] target);
+    lmk_model_slot slot = model.slots[index];
+    int unsigned length = slot.code_length();
+    longint first = slot.next_block * BLOCK_LEN;
+    longint pos = position(length, slot.epoch, slot.chip, slot.frac);
+    longint goal = (longint'(target) * length) <<< 32;
+    longint n = first;
+    longint block;
+    if (goal > pos) n += (goal - pos + longint'(slot.code_rate) - 1) / longint'(slot.code_rate);
+    block = n / BLOCK_LEN;
+    return model.predict_round((slot.band == BAND_GLO) ? block : 2 * block + 1);
+  endfunction
+
+  // STAGING AND COMMITS AT A CHOSEN CYCLE
+  task stage_rate(lmk_ctx_pkg::ctx_rate_a_t rate_a, lmk_ctx_pkg::ctx_rate_b_t rate_b);
+    env.host.write(R_RATE_CARR, rate_a.carr_rate);
+    env.host.write(R_RATE_CODE, rate_a.code_rate);
+    env.host.write(R_RATE_STEPS, {rate_b.code_step, rate_b.carr_step});
+    env.host.write(R_RATE_TARGET, rate_b.target);
+  endtask
+
+  task stage_mode(lmk_ctx_pkg::ctx_mode_t mode);
+    env.host.write(R_MODE_FIELDS, mode[31:0]);
+    env.host.write(R_MODE_TARGET, mode.target);
+  endtask
+
+  // Commit from the staging registers, issued on the given cycle
+  task commit_at(int unsigned slot, bit rate, longint unsigned issue,
+                 lmk_ctx_pkg::ctx_rate_a_t rate_a, lmk_ctx_pkg::ctx_rate_b_t rate_b,
+                 lmk_ctx_pkg::ctx_mode_t mode, int expect_late, output bit accepted);
+    bit [1:0] resp;
+    lmk_track_commit_t entry;
+    if (env.cycle() < issue) env.wait_cycles(int'(issue - env.cycle()));
+    env.axil.write(env.host.slot_addr(slot, 32'(R_SLOT_CTRL)), rate ? 32'h4 : 32'h8, resp);
+    accepted = record_commit(slot, rate, resp, env.axil.last_b_cycle, rate_a, rate_b, mode);
+    if (accepted) begin
+      entry.slot = slot;
+      entry.rate = rate;
+      entry.b_cycle = env.axil.last_b_cycle;
+      entry.target = rate ? rate_b.target : mode.target;
+      entry.expect_late = expect_late;
+      commits.push_back(entry);
+    end
+  endtask
+
+  // Every accepted commit must end exactly once in the model, on its target or as late, and as
+  // the test expected where it did
+  function void check_outcomes(output int unsigned applied, output int unsigned dropped);
+    applied = 0;
+    dropped = 0;
+    foreach (commits[c]) begin
+      int found[$];
+      lmk_model_outcome_t outcome;
+      found = model.outcomes.find_index() with (item.slot == commits[c].slot &&
+                                                item.rate == commits[c].rate &&
+                                                item.commit_cycle == commits[c].b_cycle);
+      if (found.size() != 1) begin
+        fail($sformatf("slot %0d %s commit answered on cycle %0d for epoch %0d ended %0d times",
+                       commits[c].slot, commits[c].rate ? "rate" : "mode", commits[c].b_cycle,
+                       commits[c].target, found.size()));
+        continue;
+      end
+      outcome = model.outcomes[found[0]];
+      if (outcome.late) dropped++;
+      else applied++;
+      if (!outcome.late && outcome.epoch != commits[c].target)
+        fail($sformatf("slot %0d %s update for epoch %0d applied on epoch %0d", commits[c].slot,
+                       commits[c].rate ? "rate" : "mode", commits[c].target, outcome.epoch));
+      if (commits[c].expect_late != 2 && outcome.late != commits[c].expect_late[0])
+        fail($sformatf("slot %0d %s commit answered on cycle %0d for epoch %0d: model %s, expected %s",
+                       commits[c].slot, commits[c].rate ? "rate" : "mode", commits[c].b_cycle,
+                       commits[c].target, outcome.late ? "late" : "applied",
+                       commits[c].expect_late ? "late" : "applied"));
+    end
+    if (model.outcomes.size() != commits.size())
+      fail($sformatf("the model ended %0d updates for %0d accepted commits", model.outcomes.size(),
+                     commits.size()));
+  endfunction
+
+  // No channel pending, late flags and the counter as the model has them
+  task check_channels(int slots[$]);
+    bit [31:0] value;
+    foreach (slots[k]) begin
+      lmk_model_slot slot = model.slots[slots[k]];
+      env.host.read(env.host.slot_addr(slots[k], 32'(R_SLOT_STATUS)), value);
+      if (value[7:6] != 2'b00)
+        fail($sformatf("slot %0d STATUS %h: an update is still pending", slots[k], value));
+      env.host.read(env.host.slot_addr(slots[k], 32'(R_SLOT_FLAGS)), value);
+      if (value[2:1] != {slot.mode_late, slot.rate_late} || value[3])
+        fail($sformatf("slot %0d FLAGS %h, model rate late %0d mode late %0d", slots[k], value,
+                       slot.rate_late, slot.mode_late));
+    end
+    env.host.read(R_LATE_UPDATES, value);
+    if (value != 32'(model.late_total))
+      fail($sformatf("LATE_UPDATES %0d, model %0d", value, model.late_total));
+  endtask
 
 endclass
 
@@ -392,6 +530,8 @@ class lmk_track_tests;
       "track_lifecycle":    track_lifecycle(env, name);
       "track_code_steps":   track_code_steps(env, name);
       "track_words":        track_words(env, name);
+      "track_dr1_offsets":  track_dr1_offsets(env, name);
+      "track_dr5_overrun":  track_dr5_overrun(env, name);
       default: found = 1'b0;
     endcase
   endtask
@@ -624,10 +764,10 @@ class lmk_track_tests;
   endtask
 
   // UPDATE EPOCHS
-  // Each slot gets a rate update and then a mode update whose target epoch lies in a known block.
-  // The commit's response is placed on cycle 190 or 191 of the round before the one that
-  // processes that block. The write latency is measured first with a commit into an idle slot of
-  // the same engine, which is refused, issued at the same round offset one round earlier.
+  // Each slot takes one commit per epoch, rate and mode in turn, for the next epoch whose round
+  // can still be reached. The write response is aimed at cycle 190 or 191 of the round before the
+  // one that processes the target, with the latency that the slot's last commit of the same
+  // channel took. A miss is retried on a later epoch with the corrected latency.
   static task track_update_epoch(lmk_env env, string name);
     lmk_track_bench bench = new(env, name);
     lmk_model_rec observed[$];
@@ -635,130 +775,477 @@ class lmk_track_tests;
     lmk_track_arm_t arms[8];
     longint glo_start;
     longint gps_start;
+    longint unsigned first_epoch;
     int unsigned hits[int];
-    int unsigned skipped = 0;
-    longint correction[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
     bit [1:0] covered[8];             // by phase and band, bit 0 for cycle 190 and bit 1 for 191
+    bit [1:0] channels[8];            // channels that reached cycle 190 or 191
+    int unsigned attempts[8];
+    int unsigned max_attempts = 10;
+    bit next_rate[8];
+    bit [31:0] last_target[8];
+    longint latency[8][2];
+    bit latency_known[8][2];
+    int unsigned applied;
+    int unsigned dropped;
 
-    // The GLONASS epochs fall half a millisecond after the GPS ones, so the two slots of a phase
-    // need their commits at different times.
     void'(bench.add_gps(19, 10.0, 500.0));
     void'(bench.add_glo(5, 275.0, -500.0));
     env.max_cycles = 3_000_000;
     bench.setup();
     glo_start = bench.block_ahead(BAND_GLO, 12);
     gps_start = bench.block_ahead(BAND_GPS, 6);
+
+    // First epochs an eighth of a millisecond apart, so the commits of different slots never meet
+    first_epoch = glo_start * 128 + 4_000;
     foreach (slots[k]) begin
-      arms[k] = bench.from_truth(k % 2, k % 4, (k % 2) ? glo_start : gps_start, 1);
+      int unsigned d = (k % 2) ? 2 : 4;
+      longint start = (k % 2) ? glo_start : gps_start;
+      arms[k] = bench.from_truth(k % 2, k % 4, start, 1);
+      lmk_track_bench::place_epoch(arms[k], longint'(first_epoch + 5_000 * k) / d - start * BLOCK_LEN);
       bench.arm_slot(slots[k], arms[k]);
+      last_target[k] = arms[k].epoch + 1;
+      next_rate[k] = k % 2;
+      covered[k] = 2'b00;
+      channels[k] = 2'b00;
+      attempts[k] = 0;
+      latency[k] = '{12, 12};
+      latency_known[k] = '{0, 0};
     end
-    env.wait_cycles(12_000);
+    while (env.fe.strobes < first_epoch + 40_000) env.wait_cycles(2000);
 
-    // Trip 0 learns how much later a real commit answers than the refused probe. Trips 1 and 2
-    // then aim at cycles 190 and 191 with that correction, mode updates first and rates second.
-    for (int trip = 0; trip < 3; trip++) begin
-      longint unsigned want[8];
-      bit [31:0] targets[8];
-      int unsigned aim[8];
-      int order[$];
+    forever begin
+      int pick = -1;
+      longint unsigned pick_want;
+      longint unsigned pick_round;
+      bit [31:0] pick_target;
+      int unsigned pick_aim;
 
-      // Target epochs two ahead, and the cycle each commit must answer on
+      // Earliest reachable target among the pairs not yet covered
+      bench.model.advance(env.cycle());
       foreach (slots[k]) begin
-        lmk_model_slot slot = bench.model.slots[slots[k]];
-        int unsigned length = slot.code_length();
-        longint start_n = arms[k].start_block * BLOCK_LEN;
-        longint pos0 = lmk_track_bench::position(length, arms[k].epoch, arms[k].chip, arms[k].frac);
-        longint goal;
-        longint n_target;
-        longint block;
-        longint glo_block;
-        targets[k] = slot.last_raised + 3 + k / 2;
-        goal = (longint'(targets[k]) * length) <<< 32;
-        n_target = start_n + (goal - pos0 + longint'(arms[k].code_rate) - 1) / longint'(arms[k].code_rate);
-        block = n_target / BLOCK_LEN;
-        glo_block = (slot.band == BAND_GLO) ? block : 2 * block + 1;
-        want[k] = bench.model.predict_round(glo_block) - ROUND_CYCLES + COPY_CYCLE + ((k + trip) % 2);
-        aim[k] = COPY_CYCLE + ((k + trip) % 2);
-        order.push_back(k);
+        int unsigned aim;
+        bit [31:0] target = last_target[k] + 1;
+        longint unsigned round;
+        if (covered[k] == 2'b11 || attempts[k] >= max_attempts) continue;
+        aim = covered[k][0] ? 191 : covered[k][1] ? 190 : 190 + attempts[k] % 2;
+        if ($signed(target - bench.model.slots[slots[k]].last_raised) <= 0)
+          target = bench.model.slots[slots[k]].last_raised + 1;
+        forever begin
+          round = bench.epoch_round(slots[k], target);
+          if (round - ROUND_CYCLES + aim > env.cycle() + 300) break;
+          target++;
+        end
+        if (pick < 0 || round - ROUND_CYCLES + aim < pick_want) begin
+          pick = k;
+          pick_round = round;
+          pick_want = round - ROUND_CYCLES + aim;
+          pick_target = target;
+          pick_aim = aim;
+        end
       end
-      order.sort() with (want[item]);
+      if (pick < 0) break;
 
-      foreach (order[i]) begin
-        int k = order[i];
+      begin
+        int k = pick;
         lmk_model_slot slot = bench.model.slots[slots[k]];
-        int probe_slot = (slots[k] + 24) % NUM_SLOT;
+        bit rate = next_rate[k];
         longint unsigned issue;
-        longint unsigned latency;
-        bit [1:0] resp;
+        longint unsigned taken;
+        int round_cycle;
+        bit accepted;
         lmk_ctx_pkg::ctx_rate_a_t rate_a;
         lmk_ctx_pkg::ctx_rate_b_t rate_b;
         lmk_ctx_pkg::ctx_mode_t mode = '0;
 
+        attempts[k]++;
+        last_target[k] = pick_target;
         rate_a.carr_rate = slot.carr_rate + 32'd1000;
         rate_a.code_rate = slot.code_rate;
-        rate_b.target = targets[k];
+        rate_b.target = pick_target;
         rate_b.carr_step = 16'h0100;
         rate_b.code_step = 16'h0;
-        mode.target = targets[k];
+        mode.target = pick_target;
         mode.int_len = 1;
-        mode.spacing = 3'(k + 1);
-        mode.profile = 3'(k);
+        mode.spacing = 3'(attempts[k]);
+        mode.profile = 3'(k + attempts[k]);
 
-        if (env.cycle() + 340 > want[k]) begin
-          skipped++;
-          $display("%s: slot %0d commit for epoch %0d left out, its copy cycle is too close", name,
-                   slots[k], targets[k]);
-          continue;
-        end
-
-        // Latency probe
-        issue = want[k] - ROUND_CYCLES - 6;
-        env.wait_cycles(int'(issue - env.cycle()));
-        issue = env.cycle();
-        env.axil.write(env.host.slot_addr(probe_slot, 32'(R_SLOT_CTRL)), (trip != 1) ? 32'h4 : 32'h8, resp);
-        latency = env.axil.last_b_cycle - issue;
-        if (resp != RESP_SLVERR) bench.fail($sformatf("commit into idle slot %0d answered %0d", probe_slot, resp));
-
-        // Staging, then the commit itself
-        if (trip != 1) begin
-          env.host.write(R_RATE_CARR, rate_a.carr_rate);
-          env.host.write(R_RATE_CODE, rate_a.code_rate);
-          env.host.write(R_RATE_STEPS, {rate_b.code_step, rate_b.carr_step});
-          env.host.write(R_RATE_TARGET, rate_b.target);
-        end else begin
-          env.host.write(R_MODE_FIELDS, mode[31:0]);
-          env.host.write(R_MODE_TARGET, mode.target);
-        end
-        issue = want[k] - latency - correction[k];
+        // Untried channels start from the latency of any channel of the slot
+        if (!latency_known[k][rate] && latency_known[k][!rate]) latency[k][rate] = latency[k][!rate];
+        env.wait_cycles(int'(pick_want - 200 - env.cycle()));
+        if (rate) bench.stage_rate(rate_a, rate_b);
+        else bench.stage_mode(mode);
+        issue = pick_want - latency[k][rate];
         if (env.cycle() >= issue) begin
-          skipped++;
+          $display("%s: slot %0d commit for epoch %0d left out, staging ended on cycle %0d after %0d",
+                   name, slots[k], pick_target, env.cycle(), issue);
           continue;
         end
-        env.wait_cycles(int'(issue - env.cycle()));
-        env.axil.write(env.host.slot_addr(slots[k], 32'(R_SLOT_CTRL)), (trip != 1) ? 32'h4 : 32'h8, resp);
-        void'(bench.record_commit(slots[k], trip != 1, resp, env.axil.last_b_cycle, rate_a, rate_b, mode));
-        if (trip == 0) correction[k] = longint'(env.axil.last_b_cycle) - longint'(want[k]);
-        begin
-          int cycle_of_round = int'(longint'(env.axil.last_b_cycle) - longint'(want[k]) + aim[k]);
-          hits[cycle_of_round]++;
-          if (trip > 0 && (cycle_of_round == 190 || cycle_of_round == 191))
-            covered[2 * (slots[k] / 12) + k % 2][cycle_of_round - 190] = 1'b1;
+        bench.commit_at(slots[k], rate, issue, rate_a, rate_b, mode, 2, accepted);
+        taken = env.axil.last_b_cycle - issue;
+        round_cycle = int'(longint'(env.axil.last_b_cycle) - longint'(pick_round) + ROUND_CYCLES);
+        hits[round_cycle]++;
+        if (!accepted) begin
+          bench.fail($sformatf("slot %0d %s commit for epoch %0d refused", slots[k],
+                               rate ? "rate" : "mode", pick_target));
+          continue;
         end
+        // The copy of the round before the target's round decides
+        bench.commits[$].expect_late = (round_cycle > int'(COPY_CYCLE)) ? 1 : 0;
+        $display("%s: slot %0d %s commit for epoch %0d, aimed at %0d, answered on cycle %0d after %0d cycles",
+                 name, slots[k], rate ? "rate" : "mode", pick_target, pick_aim, round_cycle, taken);
+        if (round_cycle == 190 || round_cycle == 191) begin
+          covered[k][round_cycle - 190] = 1'b1;
+          channels[k][rate] = 1'b1;
+        end
+        latency[k][rate] = longint'(taken);
+        latency_known[k][rate] = 1'b1;
+        next_rate[k] = !rate;
       end
-      env.wait_cycles(4 * 4 * ROUND_CYCLES * 4);
     end
+    env.wait_cycles(4 * ROUND_CYCLES);
     bench.finish(observed);
+    bench.check_outcomes(applied, dropped);
 
     foreach (hits[c]) $display("%s: %0d commits answered on cycle %0d of the round", name, hits[c], c);
-    foreach (covered[c])
+    foreach (covered[c]) begin
+      $display("%s: phase %0d %s covered %b in %0d attempts, channels %b", name, c / 2,
+               c % 2 ? "GLONASS" : "GPS", covered[c], attempts[c], channels[c]);
       if (covered[c] != 2'b11)
-        bench.fail($sformatf("phase %0d %s: commits on round cycles 190 and 191 covered %b", c / 2,
-                             c % 2 ? "GLONASS" : "GPS", covered[c]));
-    if (!hits.exists(190) || !hits.exists(191))
-      bench.fail("commits did not reach both round cycles 190 and 191, so the corner is not covered");
-    if (skipped > 0) bench.fail($sformatf("%0d commits could not be placed", skipped));
+        bench.fail($sformatf("phase %0d %s: commits on round cycles 190 and 191 covered %b after %0d attempts",
+                             c / 2, c % 2 ? "GLONASS" : "GPS", covered[c], attempts[c]));
+    end
     if (bench.model.late_total == 0) bench.fail("no update was late, so the cycle 191 case is not exercised");
-    $display("%s: %0d late updates in the model", name, bench.model.late_total);
+    $display("%s: %0d updates applied on target, %0d late", name, applied, dropped);
+  endtask
+
+  // DR-1: COMMITS AND HOST WORDS AT EVERY ROUND OFFSET
+  // Step i issues a commit on round cycle i and, one round later, the low half of an idle slot's
+  // word on the same round cycle. A commit goes to a channel whose next epoch is processed within
+  // forty rounds, for an update that the copy may or may not catch, or else to one that is
+  // certainly late, so channels come free again quickly.
+  static task track_dr1_offsets(lmk_env env, string name);
+    lmk_track_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    int running[$];
+    int idle[$];
+    longint glo_start;
+    longint gps_start;
+    longint unsigned first_epoch;
+    longint unsigned free_after[NUM_SLOT][2];
+    bit [63:0] written[int];
+    bit [255:0] offsets = '0;
+    int unsigned kinds[3] = '{0, 0, 0};   // near target, far target, certainly late
+    int unsigned wrong_words = 0;
+    int unsigned bvalid_cycles[int];
+    int unsigned applied;
+    int unsigned dropped;
+
+    void'(bench.add_gps(14, 500.0, -1500.0));
+    void'(bench.add_glo(-5, 120.0, 2000.0));
+    env.max_cycles = 3_000_000;
+    bench.setup();
+    env.host.write(R_SCRUB_CTRL, {16'd16, 15'h0, 1'b1});
+    glo_start = bench.block_ahead(BAND_GLO, 48);
+    gps_start = bench.block_ahead(BAND_GPS, 24);
+    first_epoch = glo_start * 128 + 4_000;
+
+    // Running slots on engines 0, 3, 6 and 9 of every phase, the other slots idle
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      if (s % 3 == 0) running.push_back(s);
+      else idle.push_back(s);
+    end
+    foreach (running[k]) begin
+      int unsigned band = (k / 2) % 2;
+      int unsigned d = band ? 2 : 4;
+      longint start = band ? glo_start : gps_start;
+      lmk_track_arm_t arm = bench.from_truth(band, k % 4, start, 1);
+      lmk_track_bench::place_epoch(arm, longint'(first_epoch + 2_500 * k) / d - start * BLOCK_LEN);
+      bench.arm_slot(running[k], arm);
+      free_after[running[k]] = '{0, 0};
+    end
+    while (env.fe.strobes < first_epoch + 40_000) env.wait_cycles(2000);
+
+    for (int i = 0; i < ROUND_CYCLES; i++) begin
+      int pick = -1;
+      bit pick_rate;
+      bit [31:0] pick_target;
+      longint unsigned pick_round;
+      int kind;
+      longint unsigned issue;
+      bit accepted;
+      lmk_ctx_pkg::ctx_rate_a_t rate_a;
+      lmk_ctx_pkg::ctx_rate_b_t rate_b;
+      lmk_ctx_pkg::ctx_mode_t mode = '0;
+
+      // Channel choice
+      kind = -1;
+      bench.model.advance(env.cycle());
+      for (int j = 0; j < 2 * running.size() && kind != 0; j++) begin
+        int s = running[(i + j / 2) % running.size()];
+        bit rate = (i + j) % 2;
+        lmk_model_slot slot = bench.model.slots[s];
+        bit pending = rate ? (slot.rate_commits.size() % 2 != slot.rate_applied)
+                           : (slot.mode_commits.size() % 2 != slot.mode_applied);
+        longint unsigned round;
+        if (pending || env.cycle() < free_after[s][rate] || slot.state != SLOT_RUNNING) continue;
+        if (env.cycle() < slot.applied_change[rate ? 0 : 1] + 2 * ROUND_CYCLES) continue;
+        round = bench.epoch_round(s, slot.last_raised + 1);
+        if (round > env.cycle() + 200 && round < env.cycle() + 40 * ROUND_CYCLES) begin
+          pick = s;
+          pick_rate = rate;
+          pick_target = slot.last_raised + 1;
+          pick_round = round;
+          kind = 0;
+        end else if (pick < 0) begin
+          pick = s;
+          pick_rate = rate;
+          pick_target = (i % 8 == 7 && round > env.cycle() + 40 * ROUND_CYCLES) ? slot.last_raised + 1
+                                                                                 : slot.last_raised;
+          pick_round = round;
+          kind = (pick_target == slot.last_raised) ? 2 : 1;
+        end
+      end
+      if (pick < 0) begin
+        bench.fail($sformatf("step %0d: no free channel", i));
+        env.wait_cycles(ROUND_CYCLES);
+        continue;
+      end
+      kinds[kind]++;
+
+      // Commit on round cycle i
+      begin
+        lmk_model_slot slot = bench.model.slots[pick];
+        rate_a.carr_rate = slot.carr_rate + 32'($urandom_range(2000)) - 32'd1000;
+        rate_a.code_rate = slot.code_rate;
+        rate_b.target = pick_target;
+        rate_b.carr_step = 16'($urandom);
+        rate_b.code_step = 16'h0;
+        mode.target = pick_target;
+        mode.int_len = 1;
+        mode.spacing = 3'($urandom);
+        mode.profile = 3'($urandom);
+        mode.wipe = slot.band == BAND_GLO && $urandom_range(1);
+      end
+      if (pick_rate) bench.stage_rate(rate_a, rate_b);
+      else bench.stage_mode(mode);
+      issue = bench.next_round_cycle(i, 2);
+      offsets[int'((issue - bench.model.round_of(issue)) % ROUND_CYCLES)] = 1'b1;
+      bench.commit_at(pick, pick_rate, issue, rate_a, rate_b, mode, kind == 2 ? 1 : 2, accepted);
+      if (!accepted) bench.fail($sformatf("step %0d: slot %0d %s commit refused", i, pick,
+                                          pick_rate ? "rate" : "mode"));
+      else if (kind != 2)
+        bench.commits[$].expect_late = (env.axil.last_b_cycle + ROUND_CYCLES > pick_round + COPY_CYCLE) ? 1 : 0;
+      bvalid_cycles[int'(env.axil.last_b_cycle - bench.model.round_of(env.axil.last_b_cycle))]++;
+      free_after[pick][pick_rate] = env.axil.last_b_cycle + 2 * ROUND_CYCLES;
+
+      // Idle slot word, low half on round cycle i
+      begin
+        int q = idle[i % idle.size()];
+        int w = (i / idle.size() + i) % 5;
+        bit [63:0] value = {$urandom, $urandom};
+        bit [63:0] readback;
+        bit [1:0] resp_lo;
+        bit [1:0] resp_hi;
+        if (w == 0) value[63:34] = '0;
+        issue = bench.next_round_cycle(i, 2);
+        env.wait_cycles(int'(issue - env.cycle()));
+        env.axil.write(env.host.slot_addr(q, 8 * w), value[31:0], resp_lo);
+        env.axil.write(env.host.slot_addr(q, 8 * w + 4), value[63:32], resp_hi);
+        if ((resp_lo | resp_hi) != RESP_OKAY)
+          bench.fail($sformatf("slot %0d word %0d write answered %0d %0d", q, w, resp_lo, resp_hi));
+        bench.model.write_word(q, w, value);
+        written[q * 8 + w] = value;
+        env.host.read_word(q, w, readback);
+        if (readback != value) begin
+          wrong_words++;
+          bench.fail($sformatf("step %0d: idle slot %0d word %0d reads %h after a write of %h", i, q,
+                               w, readback, value));
+        end
+      end
+    end
+
+    // Every word again after the scrubber has passed it
+    env.wait_cycles(8 * ROUND_CYCLES);
+    foreach (written[key]) begin
+      bit [63:0] readback;
+      env.host.read_word(key / 8, key % 8, readback);
+      if (readback != written[key]) begin
+        wrong_words++;
+        bench.fail($sformatf("idle slot %0d word %0d reads %h at the end, written %h", key / 8,
+                             key % 8, readback, written[key]));
+      end
+    end
+
+    // Until the last target has passed
+    for (int t = 0; t < 60 && bench.model.outcomes.size() < bench.commits.size(); t++)
+      env.wait_cycles(2000);
+    env.wait_cycles(4 * ROUND_CYCLES);
+    bench.finish(observed);
+    bench.check_outcomes(applied, dropped);
+    bench.check_channels(running);
+    if (offsets != '1)
+      bench.fail($sformatf("commits issued on %0d of the 256 round offsets", $countones(offsets)));
+    foreach (bvalid_cycles[c])
+      if (c >= 186 && c <= 194) $display("%s: %0d commits answered on round cycle %0d", name, bvalid_cycles[c], c);
+    $display("%s: %0d commits (%0d near targets, %0d far, %0d certainly late), %0d applied on target, %0d late",
+             name, bench.commits.size(), kinds[0], kinds[1], kinds[2], applied, dropped);
+    $display("%s: %0d idle words written, %0d read back wrong", name, written.size(), wrong_words);
+    if (applied == 0 || dropped == 0) bench.fail("updates were not both applied and late");
+  endtask
+
+  // DR-5: STROBE STUCK HIGH
+  // Ring overrun records are summed here instead of in the scoreboard, whose comparison of the
+  // slot streams stays bit-exact through the skip.
+  static task track_dr5_overrun(lmk_env env, string name);
+    lmk_track_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    lmk_model_rec dumps[$];
+    int slots[8] = '{1, 7, 13, 19, 25, 31, 37, 43};
+    int unsigned lengths[8] = '{1, 1, 2, 2, 1, 3, 1, 1};
+    lmk_track_arm_t arms[8];
+    longint glo_start;
+    longint gps_start;
+    longint unsigned stuck_cycle;
+    longint unsigned stuck_sample;
+    longint unsigned read_cycle;
+    bit [31:0] value;
+    bit accepted;
+    bit [1:0] resp;
+
+    void'(bench.add_gps(6, 250.0, 900.0));
+    void'(bench.add_glo(3, 80.0, -1200.0));
+    env.max_cycles = 3_000_000;
+    bench.setup();
+    bench.counted_errors[int'(ERR_RING_OVERRUN)] = 0;
+    env.host.write(R_IRQ_STATUS, 32'h7FFF);
+    env.host.write(R_IRQ_ENABLE, 32'(1) << lmk_reg_pkg::IRQ_OVERRUN_LSB);
+    glo_start = bench.block_ahead(BAND_GLO, 12);
+    gps_start = bench.block_ahead(BAND_GPS, 6);
+    foreach (slots[k]) begin
+      arms[k] = bench.from_truth(k % 2, k % 4, (k % 2) ? glo_start : gps_start, lengths[k],
+                                 lengths[k] > 2 ? 1 : 0);
+      bench.arm_slot(slots[k], arms[k]);
+    end
+    while (env.fe.strobes < glo_start * 128 + 3 * 40_000) env.wait_cycles(2000);
+
+    // Before the event
+    env.host.read(R_RING_OVERRUNS, value);
+    if (value != 0 || bench.model.overruns != 0)
+      bench.fail($sformatf("RING_OVERRUNS %0d and %0d in the model before the stuck strobe", value,
+                           bench.model.overruns));
+    if (env.tb.irq[3]) bench.fail("error line high before the stuck strobe");
+
+    // Updates in flight across the event
+    bench.model.advance(env.cycle());
+    begin
+      lmk_model_slot slot = bench.model.slots[slots[0]];
+      lmk_ctx_pkg::ctx_mode_t mode = '0;
+      bench.commit_rate(slots[0], slot.carr_rate + 32'd500, slot.code_rate, 16'sh0200, 16'sd0,
+                        slot.last_raised + 2, accepted);
+      if (!accepted) bench.fail($sformatf("slot %0d rate commit refused", slots[0]));
+      slot = bench.model.slots[slots[1]];
+      mode.target = slot.last_raised + 1;
+      mode.int_len = 1;
+      mode.spacing = 3'd2;
+      mode.profile = 3'd5;
+      bench.commit_mode(slots[1], mode, accepted);
+      if (!accepted) bench.fail($sformatf("slot %0d mode commit refused", slots[1]));
+    end
+
+    // The event, in the middle of a round
+    env.wait_cycles(int'(bench.next_round_cycle(100, 2) - env.cycle()));
+    stuck_cycle = env.cycle();
+    stuck_sample = env.fe.strobes;
+    env.fe.stick(70);
+    env.wait_cycles(2000);
+    bench.model.advance(env.cycle());
+    read_cycle = env.cycle();
+    env.axil.read(R_RING_OVERRUNS, value, resp);
+    $display("%s: RING_OVERRUNS %0d on cycle %0d, model %0d to %0d", name, value, read_cycle,
+             bench.model.overruns_before(read_cycle - 8), bench.model.overruns_before(read_cycle));
+    if (bench.model.overruns == 0) bench.fail("the model counts no overrun for the stuck strobe");
+    if (value < bench.model.overruns_before(read_cycle - 8) || value > bench.model.overruns_before(read_cycle))
+      bench.fail($sformatf("RING_OVERRUNS %0d, model %0d", value, bench.model.overruns_before(read_cycle)));
+    env.host.read(R_IRQ_STATUS, value);
+    if (!value[lmk_reg_pkg::IRQ_OVERRUN_LSB]) bench.fail($sformatf("IRQ_STATUS %h, OVERRUN clear", value));
+    env.host.read(R_IRQ_LINES, value);
+    if (!value[3] || !env.tb.irq[3]) bench.fail($sformatf("IRQ_LINES %h, irq %b: error line low", value, env.tb.irq));
+
+    // Three more events, until the rounds lag the blocks by more than one block
+    for (int e = 0; e < 3; e++) begin
+      env.wait_cycles(int'(bench.next_round_cycle(100, 600) - env.cycle()));
+      env.fe.stick(70);
+    end
+    while (env.fe.strobes < stuck_sample + 7 * 40_000) env.wait_cycles(2000);
+    bench.finish(observed);
+
+    // Counters and records
+    read_cycle = env.cycle();
+    env.axil.read(R_RING_OVERRUNS, value, resp);
+    if (value < bench.model.overruns_before(read_cycle - 8) || value > bench.model.overruns_before(read_cycle))
+      bench.fail($sformatf("RING_OVERRUNS %0d at the end, model %0d", value,
+                           bench.model.overruns_before(read_cycle)));
+    if (bench.counted_errors[int'(ERR_RING_OVERRUN)] < bench.model.overruns_before(read_cycle - 3000) ||
+        bench.counted_errors[int'(ERR_RING_OVERRUN)] > bench.model.overruns)
+      bench.fail($sformatf("overrun error records stand for %0d overruns, model %0d",
+                           bench.counted_errors[int'(ERR_RING_OVERRUN)], bench.model.overruns));
+    $display("%s: %0d overruns in the model, %0d in error records, %0d in the register; %0d skips",
+             name, bench.model.overruns, bench.counted_errors[int'(ERR_RING_OVERRUN)], value,
+             bench.model.skips);
+
+    // Dumps after the event, straight from the rules of the tracking path
+    foreach (slots[k]) begin
+      int unsigned length = (arms[k].band == BAND_GPS) ? GPS_CODE_LEN : GLO_CODE_LEN;
+      int unsigned d = (arms[k].band == BAND_GPS) ? 4 : 2;
+      real per_epoch = real'(length) * 4294967296.0 / real'(arms[k].code_rate) * d;
+      int skips = bench.model.skip_samples[slots[k]].size();
+      longint unsigned skip_sample = skips > 0 ? bench.model.skip_samples[slots[k]][0] : 0;
+      int after = 0;
+      int invalid_dumps = 0;
+      lmk_track_bench::dumps_of(observed, slots[k], dumps);
+      foreach (dumps[i]) begin
+        int gap;
+        real time_gap;
+        bit invalid = dumps[i].flags[DUMP_F_INVALID];
+        bit first_after_skip = skips > 0 && dumps[i].sample_time > 48'(skip_sample) &&
+                               (i == 0 || dumps[i-1].sample_time <= 48'(skip_sample));
+        if (dumps[i].sample_time <= 48'(stuck_sample)) continue;
+        after++;
+        invalid_dumps += invalid;
+        if (invalid != first_after_skip)
+          bench.fail($sformatf("slot %0d dump %0d at sample %0d: invalid %0d, skip on block of sample %0d",
+                               slots[k], i, dumps[i].sample_time, invalid, skip_sample));
+        if (i == 0) continue;
+        gap = int'(dumps[i].aux - dumps[i-1].aux);
+        time_gap = real'(dumps[i].sample_time - dumps[i-1].sample_time);
+        if (invalid ? (gap <= int'(lengths[k]) || gap > 2 * int'(lengths[k]) + 1) : gap != int'(lengths[k]))
+          bench.fail($sformatf("slot %0d dump %0d: epoch %0d after %0d (invalid %0d)", slots[k], i,
+                               dumps[i].aux, dumps[i-1].aux, invalid));
+        if (time_gap < gap * per_epoch - d || time_gap > gap * per_epoch + d)
+          bench.fail($sformatf("slot %0d dump %0d: %0.0f input samples for %0d epochs, expected %0.1f",
+                               slots[k], i, time_gap, gap, gap * per_epoch));
+      end
+      if (skips > 1) bench.fail($sformatf("slot %0d skipped %0d times", slots[k], skips));
+      if (after < 2 || invalid_dumps != (skips > 0)) begin
+        bench.fail($sformatf("slot %0d: %0d dumps after the event, %0d of them invalid", slots[k],
+                             after, invalid_dumps));
+        foreach (observed[i]) if (observed[i].slot == slots[k]) $display("%s:   %s", name, observed[i].describe());
+        for (int i = 0; i < bench.model.expect_slot[slots[k]].size(); i++)
+          $display("%s:   model %s", name, bench.model.expect_slot[slots[k]][i].describe());
+        $display("%s:   stuck at sample %0d, skip at %p, model state %0d epoch %0d last raised %0d dump_cnt %0d started %0d next_block %0d",
+                 name, stuck_sample, bench.model.skip_samples[slots[k]], bench.model.slots[slots[k]].state,
+                 bench.model.slots[slots[k]].epoch, bench.model.slots[slots[k]].last_raised,
+                 bench.model.slots[slots[k]].dump_cnt, bench.model.slots[slots[k]].started,
+                 bench.model.slots[slots[k]].next_block);
+      end
+      $display("%s: slot %0d %s, %0d dumps after the event, %0d skips, %0d invalid dumps", name,
+               slots[k], arms[k].band == BAND_GPS ? "GPS" : "GLONASS", after, skips, invalid_dumps);
+    end
+    if (bench.model.skips == 0) bench.fail("no running slot skipped a block");
+    foreach (slots[k]) begin
+      if (arms[k].band == BAND_GLO && bench.model.skip_samples[slots[k]].size() == 0)
+        bench.fail($sformatf("GLONASS slot %0d did not skip", slots[k]));
+    end
   endtask
 
   // EPOCH EDGES
