@@ -367,6 +367,8 @@ def draw(args):
             if count % 2:
                 control_first = not control_first
             want = {"control": first, "datapath": count - first}
+            if args.kind:
+                want = {kind: (count if kind == args.kind else 0) for kind in ("control", "datapath")}
             for kind in ("control", "datapath"):
                 other = "datapath" if kind == "control" else "control"
                 short = want[kind] - len(by_kind[kind])
@@ -545,6 +547,7 @@ def main():
     draw_parser.add_argument("--unit", nargs="+", action="extend", choices=UNITS, default=[])
     draw_parser.add_argument("--count", type=int, help="add this many rows to each given unit")
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows instead of appending")
+    draw_parser.add_argument("--kind", choices=("control", "datapath"), help="draw only lines of this kind")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--unit", nargs="+", action="extend", choices=UNITS, default=[])
     run_parser.add_argument("--id", nargs="+", action="extend", default=[])
