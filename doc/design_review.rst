@@ -2,7 +2,7 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it.
-A second review of the plan added the cases R2-1 to R2-6.
+A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 and R3-2 were found by the tests and kept here because they changed the design.
 Each row gives the failing case, its severity, the fix and the test or run that covers it.
 Test names are those of the test list and can be run alone with ``make test-one TEST=<name>``.
 
@@ -19,17 +19,17 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - The engine stored every context word, so a shadow or host write between its load and store was lost. A late scrub write could roll an NCO back a block.
      - high
      - Every word has one writer. The engine stores state words only, and the scrubber's read, correct and write is atomic and skips the state words of held slots.
-     - unit_sched (scrub and store interleaving), track_update_epoch
+     - unit_sched (host contention with loads, stores, fixes and the scrubber), track_dr1_offsets, track_words
    * - DR-2
      - Loop and bit-sync updates shared one shadow, so one writer's fields applied at the other's epoch. The late cutoff was defined two ways.
      - high
      - Two shadow channels with their own target, request and applied numbers and one owner each, an atomic commit, refusal of a commit into a pending channel, and one cutoff, the per-round copy on cycle 190.
-     - track_update_epoch, unit_sched (copy-cycle cutoff)
+     - track_update_epoch (BVALID on round cycles 190 and 191 for all four phases and both bands), track_dr1_offsets, unit_sched (copy-cycle cutoff)
    * - DR-3
      - After reset the context held random data, so most words decoded as uncorrectable and idle slots faulted.
      - high
      - The scheduler writes zero codewords into every word before any slot access is accepted.
-     - unit_sched (random start), sys_init_first_access, sim_sys_random_start
+     - unit_sched (random start), sys_init_first_access, sys_random_start in the simulator with a random two-state start
    * - DR-4
      - A negative code step on an epoch sample wrapped the chip back and raised the epoch twice, giving a one-sample dump and a 1 ms error.
      - high
@@ -39,7 +39,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - A late arm, a running slot after an overrun and a clone of a stopped source each waited forever.
      - medium
      - A late arm is refused and a missed start returns the slot to idle. After an overrun the NCOs advance over the missed blocks. A clone aborts if its source stops.
-     - unit_corr (overrun skip, start missed), track_lifecycle. The clone part waits for the clone.
+     - unit_corr (overrun skip, start missed), track_lifecycle, track_dr5_overrun (strobe stuck high for 70 cycles mid-traffic). The clone part waits for the clone.
    * - DR-6
      - A clone inherited a 20 ms integration at an arbitrary epoch and got its first correction after 41 ms.
      - high
@@ -95,3 +95,13 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - high
      - A restart completes only after every issued burst has its response. Those responses never move the new index, and their records count as dropped.
      - sys_axi_error
+   * - R3-1
+     - A master strobe stuck high for 70 cycles shifted the rounds against the block completions for good, and every later round counted a ring overrun and raised the error interrupt although no block was lost.
+     - medium
+     - A block that completes inside a round waits for the next one, and an overrun is counted only when a waiting block is passed over.
+     - track_dr5_overrun, unit_sched (early completion inside a round)
+   * - R3-2
+     - A host request waiting behind a scrub took the scrub's completion as its own, so a half-word write to an idle slot was answered without reaching the bank.
+     - high
+     - The shared access's completion goes only to its owner, and only for a valid request within the banks.
+     - track_words, unit_sched (host contention)
