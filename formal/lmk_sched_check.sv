@@ -24,10 +24,11 @@ module lmk_sched_check
 
   // ROUND MODEL
   // A round starts on the cycle after a GLONASS block completes with no round running, or on the
-  // cycle after the running round ends when a block completed during it.
+  // cycle after the running round ends when a block completed during it. An overrun is due only
+  // when a block completes while an earlier one still waits, because that one is never replayed.
   logic               active_q;
   logic [ROUND_W-1:0] round_q;
-  logic               pending_q;
+  logic               pending_q;  // a completed block waits for its round
   logic               round_end;
   logic               start_due;
   logic               start_due_q;
@@ -45,7 +46,7 @@ module lmk_sched_check
       overrun_due_q <= 1'b0;
     end else begin
       start_due_q   <= start_due;
-      overrun_due_q <= glo_done_i && active_q && !round_end;
+      overrun_due_q <= glo_done_i && pending_q;
       if (start_due) begin
         active_q  <= 1'b1;
         round_q   <= '0;

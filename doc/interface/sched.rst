@@ -27,7 +27,7 @@ slot_clear_i           in     clears sticky flags of one slot (write one to clea
 cfg_i                  in     scrubber enable and interval
 status_o               out    newest blocks, init_done and the four saturating counters
 init_done_o            out    context memory initialized
-overrun_o              out    a GLONASS block completed inside a running round (pulse)
+overrun_o              out    a GLONASS block completed while an earlier one waited (pulse)
 double_error_o         out    at least one slot was faulted by a double-bit error (pulse)
 late_o                 out    at least one late update was reported (pulse)
 slot_stop_o            out    a slot stopped on a missed start or a lost resync (pulse)
@@ -51,8 +51,10 @@ Round cycle 0 is the cycle after the one in which glo_done_i is high.
 time_o carries the phase (round cycle div 64) and the cycle in the phase on every cycle, round_start on round cycle 0, and running from the first round on.
 A round runs for 256 cycles.
 A glo_done_i on round cycle 255 starts the next round directly.
-A glo_done_i on cycles 0 to 254 of a running round is an overrun: overrun_o pulses on the next cycle, the overrun counter increments, and the next round starts on the cycle after cycle 255.
-Several early pulses within one round each count, but start one round.
+A glo_done_i on cycles 0 to 254 of a running round waits, and the next round starts on the cycle after cycle 255.
+That alone is no overrun, so rounds that a strobe burst has shifted against the blocks run on back to back without one.
+A glo_done_i while an earlier one waits, on any cycle up to 255, is an overrun, because the earlier block is never replayed: overrun_o pulses on the next cycle and the overrun counter increments.
+Several pulses within one round start one round, and all but the first count.
 
 Between rounds time_o rests at phase 3, cycle 63 with round_start low.
 Units must therefore act on a cycle value only when it follows the previous cycle of the round (or use round_start), because the resting value can last any number of cycles.
@@ -234,7 +236,7 @@ Counter        Counts
 corrected      corrected words found by loads, host reads or writes, arms and the scrubber
 uncorrected    double-bit errors found on a slot that was not faulted yet
 late           late events, rate and mode counted separately
-overruns       early glo_done_i pulses
+overruns       glo_done_i pulses while an earlier one waited
 =============  ===============================================================
 
 A double-bit error found on a slot that is already faulted is not counted again, so uncorrected counts slots faulted by double errors.
@@ -261,7 +263,8 @@ The following properties are written as concurrent assertions for simulation and
 Verification
 ------------
 
-The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles and once early for an overrun, plays the twelve engines with a model that answers every load with a store, and drives host requests.
+The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles, later moves it into the round so that every round starts late, and adds pulses within single rounds.
+It plays the twelve engines with a model that answers every load with a store, and drives host requests.
 It checks every cycle of time_o, every load (timing, slot, lifecycle fields, copy bits and all eight words), every response and the status of all slots against its own model written from this section, and it checks the counters and the whole memory image at the end of each test.
 Errors are planted in the bank flops through hierarchical references.
-The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, host half writes to idle slots competing with a scrubber at a short interval, load write-backs and store drains in the same banks, and an overrun.
+The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, host half writes to idle slots competing with a scrubber at a short interval, load write-backs and store drains in the same banks, shifted rounds with no overrun, and one or two overruns in a round, including a pulse on cycle 255 while another waits.

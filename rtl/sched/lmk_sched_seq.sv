@@ -24,7 +24,7 @@ module lmk_sched_seq
   logic                   active_q;  // a round is in progress
   logic                   active_d;
   logic                   started_q;  // at least one round has started
-  logic                   pending_q;  // a block completed early, start at the round's end
+  logic                   pending_q;  // a completed block waits for the round's end
   logic                   pending_d;
   logic                   overrun_q;
   logic                   overrun_d;
@@ -57,8 +57,13 @@ module lmk_sched_seq
     end
 
     if (glo_done_i && active_q && !round_end) begin
-      overrun_d = 1'b1;
       pending_d = 1'b1;
+    end
+
+    // A block that completes while another waits, even on the last cycle, passes over the
+    // waiting one, because the next round replays only the newest block.
+    if (glo_done_i && pending_q) begin
+      overrun_d = 1'b1;
     end
   end
 
@@ -120,6 +125,9 @@ module lmk_sched_seq
 
   // ASSERTIONS
   `LMK_ASSERT(a_overrun_in_round, overrun_q |-> $past(active_q), clk_i, rst_ni)
+  `LMK_ASSERT(a_overrun_passed, overrun_q |-> $past(pending_q && glo_done_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_pending_starts, (pending_q && round_end) |=> time_o.round_start, clk_i, rst_ni)
+  `LMK_PROVE(p_pending_in_round, !pending_q || active_q, clk_i, rst_ni)
   `LMK_ASSERT(a_start_after_done, (time_o.round_start && !$past(round_end)) |-> $past(glo_done_i),
               clk_i, rst_ni)
   `LMK_ASSERT(a_round_contiguous, (active_q && !round_end) |=> (round_q == $past(round_q) + 1'b1),
@@ -132,6 +140,7 @@ module lmk_sched_seq
   `LMK_PROVE(p_idle_rests, active_q || (round_q == LAST_CYCLE), clk_i, rst_ni)
   `LMK_COVER(c_overrun, overrun_q, clk_i, rst_ni)
   `LMK_COVER(c_back_to_back, round_end && glo_done_i, clk_i, rst_ni)
+  `LMK_COVER(c_shifted_start, round_end && pending_q && !glo_done_i, clk_i, rst_ni)
 
   initial begin
     assert (SHARED_FIRST + 1 <= LOAD_CYCLE)

@@ -67,11 +67,15 @@ package sched_tb_pkg;
     int now;  // cycles since reset release
     bit active;
     int rcycle;
-    bit early;
+    bit waiting;  // a completed GLONASS block waits for its round
     bit started;
     int round_no;
     int glo_period;
     int next_glo;
+    int extra_round;  // round in which extra_glo adds pulses
+    int extra_glo[$];  // round cycles of the extra pulses
+    bit dut_rest_last;
+    int dut_rests;  // cycles the unit's time rests between rounds
     bit overrun_expect;
     bit load_decision[NUM_ENGINE];
 
@@ -211,23 +215,35 @@ package sched_tb_pkg;
       expect_eq("time.running", vif.time_o.running, started);
       expect_eq("overrun_o", vif.overrun, overrun_expect);
       if (vif.overrun) overrun_pulses++;
+      if (vif.time_o.phase == NUM_PHASE - 1 && vif.time_o.cycle == PHASE_CYCLES - 1
+          && !vif.time_o.round_start) begin
+        if (dut_rest_last) dut_rests++;
+        dut_rest_last = 1;
+      end else begin
+        dut_rest_last = 0;
+      end
       if (vif.double_error) double_pulses++;
       if (vif.late) late_pulses++;
       if (vif.slot_stop) stop_pulses++;
     endfunction
 
+    // A block completing inside a running round waits for its end. A second one passes over
+    // the waiting block, which is the only overrun.
     function void drive_glo();
-      bit glo = (now == next_glo);
-      if (glo) next_glo = now + glo_period;
+      bit periodic = (now == next_glo);
+      bit extra = active && round_no == extra_round && (rcycle inside {extra_glo});
+      bit glo = periodic || extra;
+      bit waits = glo && active && rcycle != ROUND - 1;
+      if (periodic) next_glo = now + glo_period;
       vif.glo_done <= glo;
-      overrun_expect = glo && active && rcycle != ROUND - 1;
+      overrun_expect = glo && waiting;
       if (overrun_expect) begin
         overruns++;
       end
-      if (glo && (!active || rcycle == ROUND - 1) || (early && active && rcycle == ROUND - 1)) begin
+      if (active && rcycle == ROUND - 1 && (glo || waiting) || glo && !active) begin
         rcycle  = 0;
         active  = 1;
-        early   = 0;
+        waiting = 0;
         started = 1;
         round_no++;
       end else if (active && rcycle == ROUND - 1) begin
@@ -235,7 +251,7 @@ package sched_tb_pkg;
       end else if (active) begin
         rcycle++;
       end
-      if (overrun_expect) early = 1;
+      if (waits) waiting = 1;
       if (glo) vif.glo_newest <= vif.glo_newest + 1'b1;
     endfunction
 
@@ -1059,11 +1075,34 @@ package sched_tb_pkg;
       if (flip[slot][word] == '0) inject(slot, word, 1);
     endfunction
 
+    // Adds pulses on the given cycles of the next round and checks the overruns and rests that
+    // follow over three rounds.
+    task automatic extra_dones(string what, int at[$], int want);
+      int pulses = overrun_pulses;
+      int rests = dut_rests;
+      wait_round_cycle(20);
+      extra_glo   = at;
+      extra_round = round_no + 1;
+      cycles(3 * ROUND);
+      expect_eq({what, ": overrun pulses"}, overrun_pulses - pulses, want);
+      expect_eq({what, ": rest cycles"}, dut_rests - rests, 0);
+    endtask
+
+    // The periodic done moves from the last round cycle to cycle 100, so every round starts
+    // late and back to back, with no overrun.
     task automatic test_overrun();
+      int pulses = overrun_pulses;
+      int rests = dut_rests;
       wait_round_cycle(100);
       next_glo = now + 1;
-      cycles(ROUND + 10);
-      glo_period = ROUND;
+      cycles(4 * ROUND);
+      expect_eq("shifted: overrun pulses", overrun_pulses - pulses, 0);
+      expect_eq("shifted: rest cycles", dut_rests - rests, 0);
+      extra_dones("two dones in a round", '{180}, 1);
+      extra_dones("done on the last cycle", '{ROUND - 1}, 1);
+      extra_dones("three dones in a round", '{150, 200}, 2);
+      extra_dones("done before the waiting one", '{50}, 1);
+      extra_round = -1;
       expect_eq("overrun pulses", overrun_pulses, overruns);
       cycles(2 * ROUND);
       check_counters("overrun");
@@ -1082,6 +1121,7 @@ package sched_tb_pkg;
       rcycle = ROUND - 1;
       glo_period = ROUND;
       next_glo = 40;
+      extra_round = -1;
       repeat (3) @(negedge vif.clk_i);
       vif.rst_ni <= 1;
       fork
