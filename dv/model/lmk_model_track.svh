@@ -46,12 +46,13 @@ class lmk_model_track;
   longint unsigned  now;
   longint unsigned  samples;           // input samples seen
   longint unsigned  last_strobe;       // strobe cycle of the last input sample
-  int unsigned      overruns;
+  int unsigned      overruns;          // blocks passed over while waiting for a round
+  int unsigned      waits;             // rounds queued behind a running one
   int unsigned      late_total;
   int unsigned      borrows[2];        // code steps that left an epoch behind, by band
   int unsigned      skips;             // blocks processed as an overrun skip, all slots
   longint unsigned  skip_samples[NUM_SLOT][$];  // first input sample of every block processed as a skip
-  longint unsigned  overrun_cycles[$]; // cycle of every early GLONASS block
+  longint unsigned  overrun_cycles[$]; // completion cycle of every overrun
   lmk_model_outcome_t outcomes[$];     // every update applied or dropped, in order
 
   lmk_model_rec     expect_slot[NUM_SLOT][$];  // dumps and status records
@@ -115,10 +116,14 @@ class lmk_model_track;
     if (rounds.size() > 0) begin
       longint unsigned last_end = rounds[$].start + ROUND_CYCLES;
       if (last_end > done_cycle + 1) begin
-        overruns++;
-        overrun_cycles.push_back(done_cycle);
-        // A round is already queued behind the running one, so this block only counts.
+        // The newest round takes its block on its first cycle, so a completion up to that cycle
+        // passes over the block the round was begun for.
+        if (rounds[$].start >= done_cycle) begin
+          overruns++;
+          overrun_cycles.push_back(done_cycle);
+        end
         if (rounds[$].start > done_cycle) return;
+        waits++;
         round.start = last_end;
       end
     end
@@ -643,11 +648,21 @@ class lmk_model_track;
     return count;
   endfunction
 
-  // Start of the round that carries a GLONASS block, for a strobe every second cycle from now on
+  // Start of the round that carries a GLONASS block, for a strobe every second cycle from now on.
+  // Rounds that a burst has shifted against the completions stay shifted.
   function longint unsigned predict_round(longint block);
-    longint unsigned completing = block * 128 + 131;
+    longint unsigned start;
+    longint next;
     foreach (rounds[r]) if (newest(BAND_GLO, rounds[r].start) == block) return rounds[r].start;
-    return last_strobe + 2 * (completing - (samples - 1)) + 10;
+    next = glo_done.size() > 0 ? glo_done[$].block + 1 : 0;
+    start = rounds.size() > 0 ? rounds[$].start : 0;
+    for (longint b = next; b <= block; b++) begin
+      longint unsigned done = last_strobe + 2 * (longint'(b * 128 + 131) - longint'(samples - 1)) + 9;
+      if (rounds.size() == 0 && b == next) start = done + 1;
+      else if (start + ROUND_CYCLES <= done + 1) start = done + 1;
+      else if (start < done) start += ROUND_CYCLES;
+    end
+    return start;
   endfunction
 
 endclass

@@ -413,6 +413,34 @@ class lmk_track_bench;
     return t + (ROUND_CYCLES - (t - start - offset) % ROUND_CYCLES) % ROUND_CYCLES;
   endfunction
 
+  // Reads RING_OVERRUNS and the interrupt state where the model puts no overrun near the reads,
+  // so all of them must show the model's count before the returned cycle.
+  task read_overrun_state(output bit [31:0] count, output bit [31:0] status,
+                          output bit [31:0] lines, output bit line, output longint unsigned cycle);
+    bit [1:0] resp;
+    for (int tries = 0; ; tries++) begin
+      longint unsigned next_sample;
+      longint unsigned next_done;
+      bit near = 0;
+      model.advance(env.cycle());
+      cycle = env.cycle();
+      next_sample = model.samples <= 131 ? 131 : 131 + (model.samples - 131 + 127) / 128 * 128;
+      next_done = model.last_strobe + 2 * (next_sample - (model.samples - 1)) + 9;
+      foreach (model.overrun_cycles[o]) if (model.overrun_cycles[o] + 32 >= cycle) near = 1;
+      if (!near && next_done > cycle + 100) break;
+      if (tries == 64) begin
+        fail("no quiet cycle to read the overrun state");
+        break;
+      end
+      env.wait_cycles(16);
+    end
+    env.axil.read(R_RING_OVERRUNS, count, resp);
+    env.host.read(R_IRQ_STATUS, status);
+    env.host.read(R_IRQ_LINES, lines);
+    line = env.tb.irq[3];
+    if (env.cycle() > cycle + 90) fail($sformatf("overrun state read over %0d cycles", env.cycle() - cycle));
+  endtask
+
   // Round that processes the block holding the epoch sample of a target, from the slot's state at
   // its next block. The code rate must not change before the target.
   function longint unsigned epoch_round(int unsigned index, bit [31:0] target);
@@ -1094,8 +1122,9 @@ class lmk_track_tests;
   endtask
 
   // DR-5: STROBE STUCK HIGH
-  // Ring overrun records are summed here instead of in the scoreboard, whose comparison of the
-  // slot streams stays bit-exact through the skip.
+  // One burst shifts the rounds against the completions without passing over a block. Three more
+  // make a completion pass over a waiting block. Ring overrun records are summed here instead of
+  // in the scoreboard, whose comparison of the slot streams stays bit-exact through the skip.
   static task track_dr5_overrun(lmk_env env, string name);
     lmk_track_bench bench = new(env, name);
     lmk_model_rec observed[$];
@@ -1105,12 +1134,16 @@ class lmk_track_tests;
     lmk_track_arm_t arms[8];
     longint glo_start;
     longint gps_start;
-    longint unsigned stuck_cycle;
     longint unsigned stuck_sample;
     longint unsigned read_cycle;
+    longint unsigned settle_cycle;
     bit [31:0] value;
+    bit [31:0] irq_status;
+    bit [31:0] irq_lines;
+    bit irq_line;
     bit accepted;
-    bit [1:0] resp;
+    int unsigned expected;
+    int unsigned first_waits;
 
     void'(bench.add_gps(6, 250.0, 900.0));
     void'(bench.add_glo(3, 80.0, -1200.0));
@@ -1154,22 +1187,16 @@ class lmk_track_tests;
 
     // The event, in the middle of a round
     env.wait_cycles(int'(bench.next_round_cycle(100, 2) - env.cycle()));
-    stuck_cycle = env.cycle();
     stuck_sample = env.fe.strobes;
     env.fe.stick(70);
     env.wait_cycles(2000);
-    bench.model.advance(env.cycle());
-    read_cycle = env.cycle();
-    env.axil.read(R_RING_OVERRUNS, value, resp);
-    $display("%s: RING_OVERRUNS %0d on cycle %0d, model %0d to %0d", name, value, read_cycle,
-             bench.model.overruns_before(read_cycle - 8), bench.model.overruns_before(read_cycle));
-    if (bench.model.overruns == 0) bench.fail("the model counts no overrun for the stuck strobe");
-    if (value < bench.model.overruns_before(read_cycle - 8) || value > bench.model.overruns_before(read_cycle))
-      bench.fail($sformatf("RING_OVERRUNS %0d, model %0d", value, bench.model.overruns_before(read_cycle)));
-    env.host.read(R_IRQ_STATUS, value);
-    if (!value[lmk_reg_pkg::IRQ_OVERRUN_LSB]) bench.fail($sformatf("IRQ_STATUS %h, OVERRUN clear", value));
-    env.host.read(R_IRQ_LINES, value);
-    if (!value[3] || !env.tb.irq[3]) bench.fail($sformatf("IRQ_LINES %h, irq %b: error line low", value, env.tb.irq));
+    bench.read_overrun_state(value, irq_status, irq_lines, irq_line, read_cycle);
+    expected = bench.model.overruns_before(read_cycle);
+    first_waits = bench.model.waits;
+    $display("%s: RING_OVERRUNS %0d on cycle %0d, model %0d; %0d rounds queued", name, value,
+             read_cycle, expected, first_waits);
+    if (first_waits == 0) bench.fail("the stuck strobe shifted no round against the completions");
+    check_overrun_state(bench, "after one burst", expected, value, irq_status, irq_lines, irq_line);
 
     // Three more events, until the rounds lag the blocks by more than one block
     for (int e = 0; e < 3; e++) begin
@@ -1177,21 +1204,22 @@ class lmk_track_tests;
       env.fe.stick(70);
     end
     while (env.fe.strobes < stuck_sample + 7 * 40_000) env.wait_cycles(2000);
+    bench.read_overrun_state(value, irq_status, irq_lines, irq_line, read_cycle);
+    expected = bench.model.overruns_before(read_cycle);
+    check_overrun_state(bench, "after four bursts", expected, value, irq_status, irq_lines, irq_line);
+    if (bench.model.overruns == 0) bench.fail("the four bursts passed over no block in the model");
+    settle_cycle = env.cycle();
     bench.finish(observed);
 
-    // Counters and records
-    read_cycle = env.cycle();
-    env.axil.read(R_RING_OVERRUNS, value, resp);
-    if (value < bench.model.overruns_before(read_cycle - 8) || value > bench.model.overruns_before(read_cycle))
-      bench.fail($sformatf("RING_OVERRUNS %0d at the end, model %0d", value,
-                           bench.model.overruns_before(read_cycle)));
-    if (bench.counted_errors[int'(ERR_RING_OVERRUN)] < bench.model.overruns_before(read_cycle - 3000) ||
-        bench.counted_errors[int'(ERR_RING_OVERRUN)] > bench.model.overruns)
+    // Error records
+    if (bench.model.overruns != bench.model.overruns_before(settle_cycle))
+      bench.fail("an overrun lies too close to the end for its record");
+    if (bench.counted_errors[int'(ERR_RING_OVERRUN)] != bench.model.overruns)
       bench.fail($sformatf("overrun error records stand for %0d overruns, model %0d",
                            bench.counted_errors[int'(ERR_RING_OVERRUN)], bench.model.overruns));
-    $display("%s: %0d overruns in the model, %0d in error records, %0d in the register; %0d skips",
+    $display("%s: %0d overruns in the model, %0d in error records, %0d in the register; %0d rounds queued; %0d skips",
              name, bench.model.overruns, bench.counted_errors[int'(ERR_RING_OVERRUN)], value,
-             bench.model.skips);
+             bench.model.waits, bench.model.skips);
 
     // Dumps after the event, straight from the rules of the tracking path
     foreach (slots[k]) begin
@@ -1247,6 +1275,19 @@ class lmk_track_tests;
         bench.fail($sformatf("GLONASS slot %0d did not skip", slots[k]));
     end
   endtask
+
+  static function void check_overrun_state(lmk_track_bench bench, string where, int unsigned expected,
+                                           bit [31:0] count, bit [31:0] status, bit [31:0] lines,
+                                           bit line);
+    bit flagged = expected > 0;
+    if (count != expected)
+      bench.fail($sformatf("%s: RING_OVERRUNS %0d, model %0d", where, count, expected));
+    if (status[lmk_reg_pkg::IRQ_OVERRUN_LSB] != flagged)
+      bench.fail($sformatf("%s: IRQ_STATUS %h, model %0d overruns", where, status, expected));
+    if (lines[3] != flagged || line != flagged)
+      bench.fail($sformatf("%s: IRQ_LINES %h, irq line %b, model %0d overruns", where, lines, line,
+                           expected));
+  endfunction
 
   // EPOCH EDGES
   // Initial code phases put the first epoch on samples 0, 1, 62 and 63 of a block.
