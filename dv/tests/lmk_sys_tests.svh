@@ -1134,7 +1134,8 @@ class lmk_sys_tests;
     env.fe.late_antenna = -1;
     expect_read(env, R_STROBE_ERR, 32'h1, "STROBE_ERR of antenna 0 against master 1");
 
-    // Strobe stuck high for 70 cycles: the next GLONASS block completes inside a running round
+    // Strobe stuck high for 70 cycles: the next GLONASS block completes inside a running round and
+    // waits for the next one, so no block is passed over and no overrun is counted
     begin
       bit [31:0] overruns;
       env.host.write(R_STROBE_ERR, 32'hF);
@@ -1145,9 +1146,9 @@ class lmk_sys_tests;
       env.fe.stick(70);
       env.wait_cycles(1200);
       env.axil.read(R_RING_OVERRUNS, overruns, resp);
-      lmk_check(overruns >= 1, "no ring overrun counted after a strobe stuck high for 70 cycles");
+      lmk_check(overruns == 0, $sformatf("%0d ring overruns after one 70-cycle stuck strobe", overruns));
       env.axil.read(R_IRQ_STATUS, data, resp);
-      lmk_check(data[9] && env.tb.irq[3], $sformatf("IRQ_STATUS %h, OVERRUN or line 3 clear", data));
+      lmk_check(!data[9] && !env.tb.irq[3], $sformatf("IRQ_STATUS %h, OVERRUN or line 3 set", data));
       expect_read(env, R_STROBE_ERR, 0, "STROBE_ERR after a stuck strobe on all antennas");
       $display("stuck strobe: %0d ring overruns", overruns);
     end
