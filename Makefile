@@ -27,7 +27,7 @@ elab:
 	$(ELAB_RUN) -f $(TOP_F)
 
 coverage:
-	$(PYTHON) scripts/coverage.py
+	$(PYTHON) scripts/coverage.py --sim-run "$(SIM_RUN)"
 
 formal:
 	bash scripts/formal.sh

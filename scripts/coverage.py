@@ -138,6 +138,7 @@ def main():
                         help="folder of <test>_<seed>.dat files")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "cov"))
     parser.add_argument("--no-run", action="store_true", help="use the coverage files already in --data")
+    parser.add_argument("--sim-run", default="", help="simulator command for the tests that run there")
     args = parser.parse_args()
 
     entries = [entry for entry in read_list(args.list) if entry[0].startswith(RTL_TESTS)]
@@ -153,7 +154,8 @@ def main():
         for path in expected:
             if os.path.exists(path):
                 os.remove(path)
-        code = subprocess.call([sys.executable, os.path.join(ROOT, "scripts", "run_tests.py"), "--coverage"],
+        code = subprocess.call([sys.executable, os.path.join(ROOT, "scripts", "run_tests.py"), "--coverage",
+                                "--sim-run", args.sim_run],
                                cwd=ROOT)
         checks.append(("test list passed", code == 0, f"runner exit {code}"))
 

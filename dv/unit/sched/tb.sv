@@ -87,6 +87,18 @@ module tb;
   end
 
 
+  // NO LOAD BEFORE INIT
+  // Checked from the first cycle out of reset, which the design's own assertions leave out.
+  always @(posedge clk) begin
+    if (vif.rst_ni && !vif.init_done) begin
+      for (int e = 0; e < NUM_ENGINE; e++) begin
+        if (vif.load[e].valid) begin
+          $error("load on engine %0d before the context memory is initialized", e);
+        end
+      end
+    end
+  end
+
   // CYCLE WATCHDOG
   longint unsigned watchdog_cycles;
   longint unsigned watchdog_limit;
