@@ -9,7 +9,7 @@ PYTHON   ?= python3
 SEED     ?= 1
 MUTANT_UNITS ?=
 
-.PHONY: all lint test test-one elab mutants coverage formal synth pnr model clean
+.PHONY: all lint test test-one elab mutants coverage formal synth print-tools clean
 
 all: lint test elab
 
@@ -49,6 +49,9 @@ synth-%:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_UNITS),--unit $(MUTANT_UNITS))
+
+print-tools:
+	@echo $(TOOL_NAMES)
 
 clean:
 	rm -rf build
