@@ -43,6 +43,10 @@ class lmk_reg_entry;
   endfunction
 endclass
 
+`ifndef LMK_NO_TRACK
+typedef class lmk_track_bench;
+`endif
+
 class lmk_sys_tests;
 
   static task run(input string name, input lmk_env env, output bit found);
@@ -61,6 +65,13 @@ class lmk_sys_tests;
       "sys_irq_coalesce": sys_irq_coalesce(env);
       "sys_strobe_mismatch": sys_strobe_mismatch(env);
       "sys_random_start": sys_random_start(env);
+      "sys_slot_window_b2b": sys_slot_window_b2b(env);
+      "sys_irq_set_clear": sys_irq_set_clear(env);
+      "sys_rec_restart_drop": sys_rec_restart_drop(env);
+`ifndef LMK_NO_TRACK
+      "sys_tic_missing_slot": sys_tic_missing_slot(env);
+      "sys_rec_all_sources": sys_rec_all_sources(env);
+`endif
       default: found = 1'b0;
     endcase
   endtask
@@ -1185,5 +1196,391 @@ class lmk_sys_tests;
     lmk_check(env.tb.irq == 0 && !env.tb.pps, "interrupt or PPS after a random start");
     report(env, "sys_random_start", start);
   endtask
+
+  // SLOT WINDOW
+  // A writer and a reader run at once on different slots, with BREADY and RREADY high, so each
+  // slot request queues behind the last one at the scheduler
+  static task sys_slot_window_b2b(lmk_env env);
+    longint unsigned start;
+    bit [63:0] image[48][5];
+    int unsigned writes;
+    int unsigned reads;
+
+    env.max_cycles = 1_500_000;
+    bring_up(env);
+    start = env.cycle();
+    for (int s = 0; s < 48; s++)
+      for (int w = 0; w < 5; w++) begin
+        image[s][w] = {$urandom(), $urandom()};
+        env.host.write_word(s, w, image[s][w]);
+        lmk_check(env.host.last_resp == RESP_OKAY,
+                  $sformatf("slot %0d word %0d write answered %0d", s, w, env.host.last_resp));
+      end
+
+    fork
+      // Writer on slots 0 to 23
+      repeat (600) begin
+        int unsigned s = $urandom_range(23);
+        int unsigned w = $urandom_range(4);
+        bit [31:0] value = $urandom();
+        bit [1:0] resp;
+        bit half = $urandom_range(1);
+        env.axil.write(env.host.slot_addr(s, 8 * w + 4 * half), value, resp);
+        lmk_check(resp == RESP_OKAY, $sformatf("slot %0d word %0d write answered %0d", s, w, resp));
+        if (half) image[s][w][63:32] = value;
+        else image[s][w][31:0] = value;
+        writes++;
+      end
+      // Reader on slots 24 to 47, which nothing writes now
+      repeat (600) begin
+        int unsigned s = 24 + $urandom_range(23);
+        int unsigned w = $urandom_range(4);
+        bit half = $urandom_range(1);
+        bit [31:0] data;
+        bit [1:0] resp;
+        env.axil.read(env.host.slot_addr(s, 8 * w + 4 * half), data, resp);
+        lmk_check(resp == RESP_OKAY && data == image[s][w][32 * half +: 32],
+                  $sformatf("slot %0d word %0d half %0d read %h resp %0d, expected %h", s, w, half,
+                            data, resp, image[s][w][32 * half +: 32]));
+        reads++;
+      end
+    join
+
+    // Back-to-back read after write of the same word
+    for (int s = 0; s < 48; s++)
+      for (int w = 0; w < 5; w++) begin
+        bit [63:0] value;
+        env.host.read_word(s, w, value);
+        lmk_check(env.host.last_resp == RESP_OKAY && value == image[s][w],
+                  $sformatf("slot %0d word %0d reads %h, expected %h", s, w, value, image[s][w]));
+      end
+    $display("slot window: %0d writes and %0d reads overlapped", writes, reads);
+    report(env, "sys_slot_window_b2b", start);
+  endtask
+
+  // IRQ SET AND CLEAR
+  // The event pulse comes a fixed number of cycles after the pin change. It is measured from the
+  // line first, and then a W1C of EVENT is swept across it.
+  static task sys_irq_set_clear(lmk_env env);
+    longint unsigned start;
+    longint unsigned latency;
+    int unsigned collisions;
+    bit [31:0] data;
+    bit [1:0] resp;
+
+    env.max_cycles = 400_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.write(R_IRQ_ENABLE, 32'h4);
+    env.host.write(R_EVENT_CTRL, 32'h51);
+
+    // Calibration, pulse in cycle P shows on line 1 in cycle P + 2
+    for (int k = 0; k < 3; k++) begin
+      longint unsigned changed;
+      longint unsigned rise;
+      @(posedge env.tb.clk);
+      env.tb.events[0] <= 1'b1;
+      changed = env.cycle() + 1;
+      do @(posedge env.tb.clk); while (!env.tb.irq[1] && env.cycle() < changed + 200);
+      rise = env.cycle();
+      lmk_check(env.tb.irq[1], "line 1 did not rise after an event");
+      if (k == 0) latency = rise - changed;
+      else lmk_check(rise - changed == latency, $sformatf("event latency %0d, before %0d",
+                                                           rise - changed, latency));
+      env.host.write(R_IRQ_STATUS, 32'h4);
+      event_level(env, 0, 1'b0);
+      env.wait_cycles(40);
+      lmk_check(!env.tb.irq[1], "line 1 high after clearing EVENT");
+    end
+
+    // Sweep, a clear executed in cycle e leaves the bit set when e <= P
+    for (int s = 0; s < 24; s++) begin
+      longint unsigned changed;
+      longint unsigned pulse;
+      longint unsigned executed;
+      bit want;
+      fork
+        begin
+          @(posedge env.tb.clk);
+          env.tb.events[0] <= 1'b1;
+          changed = env.cycle() + 1;
+        end
+        begin
+          env.wait_cycles(s);
+          env.axil.write(R_IRQ_STATUS, 32'h4, resp);
+          executed = env.axil.last_b_cycle - 1;
+        end
+      join
+      pulse = changed + latency - 2;
+      want = executed <= pulse;
+      if (executed == pulse) collisions++;
+      env.wait_cycles(30);
+      env.axil.read(R_IRQ_STATUS, data, resp);
+      lmk_check(data[2] == want && env.tb.irq[1] == want,
+                $sformatf("clear %0d cycles after the event pulse: EVENT %0d line %0d, expected %0d",
+                          longint'(executed) - longint'(pulse), data[2], env.tb.irq[1], want));
+      env.host.write(R_IRQ_STATUS, 32'h4);
+      event_level(env, 0, 1'b0);
+      env.wait_cycles(40);
+    end
+    lmk_check(collisions > 0, "no clear met an event pulse");
+    $display("set and clear: latency %0d cycles, %0d collisions", latency, collisions);
+    report(env, "sys_irq_set_clear", start);
+  endtask
+
+  // RESTART WITH A FULL FIFO
+  // Responses held back keep four bursts in flight, so the FIFO fills and events drop at the
+  // intake while the restart drops the records of the bursts in flight
+  static task sys_rec_restart_drop(lmk_env env);
+    longint unsigned start;
+    lmk_record recs[$];
+    bit [31:0] base = 32'h0080_0000;
+    bit [31:0] data;
+    bit [31:0] created;
+    bit [31:0] missed;
+    bit [1:0] resp;
+    int unsigned edges;
+    int unsigned published;
+    int unsigned type_published[8];
+    int unsigned type_drops[8];
+    int unsigned total_drops;
+    bit seen[bit [31:0]];
+    bit stop;
+    int unsigned since = 0;
+
+    env.max_cycles = 1_500_000;
+    bring_up(env);
+    start = env.cycle();
+    env.host.setup_ring(base, 512);
+    env.host.write(R_EVENT_CTRL, 32'hF3);
+    env.mem.b_delay_percent = 100;
+    env.mem.b_delay_max = 1500;
+
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned pulse;
+      int unsigned first_after;
+      int unsigned in_flight;
+      int unsigned okay_before;
+
+      stop = 0;
+      fork
+        while (!stop) begin
+          @(posedge env.tb.clk);
+          env.tb.events <= ~env.tb.events;
+          edges += 2;
+          env.wait_cycles(2);
+        end
+      join_none
+      env.wait_cycles(800 + 200 * round);
+
+      // Restart pulse in the BVALID cycle of the REC_CTRL write
+      env.host.rd_index = 0;
+      env.host.write(R_REC_RD_INDEX, 0);
+      env.host.write(R_REC_CTRL, 32'h3);
+      pulse = env.axil.last_b_cycle;
+      env.wait_cycles(1600 + 200 * round);
+      stop = 1;
+      env.wait_cycles(10);
+
+      // Bursts issued before the pulse, and their responses
+      first_after = env.mem.bursts;
+      foreach (env.mem.done[k])
+        if (env.mem.done[k].aw_cycle > pulse && env.mem.done[k].number < first_after)
+          first_after = env.mem.done[k].number;
+      in_flight = 0;
+      okay_before = 0;
+      foreach (env.mem.done[k]) begin
+        lmk_axi_burst b = env.mem.done[k];
+        bit [31:0] seq = b.data[0][63:32];
+        if (b.number < since || b.number >= first_after) continue;
+        if (b.b_cycle >= pulse) begin
+          in_flight++;
+          lmk_check(b.aw_cycle <= pulse, $sformatf("burst %0d issued in cycle %0d after the restart pulse %0d",
+                                                   b.number, b.aw_cycle, pulse));
+        end else if (b.resp == 2'b00 && !seen.exists(seq)) begin
+          seen[seq] = 1;
+          okay_before++;
+          published++;
+          type_published[b.data[0][2:0]]++;
+        end
+      end
+      lmk_check(in_flight > 0, $sformatf("round %0d: no burst in flight at the restart", round));
+      $display("round %0d: restart in cycle %0d with %0d bursts in flight, %0d published before",
+               round, pulse, in_flight, okay_before);
+
+      // Release the writer and read what follows the restart
+      env.mem.b_delay_percent = 0;
+      env.wait_cycles(2000);
+      recs.delete();
+      repeat (4) begin
+        env.host.drain(recs);
+        env.wait_cycles(300);
+      end
+      lmk_check(recs.size() > 0, $sformatf("round %0d: nothing written after the restart", round));
+      foreach (recs[k]) begin
+        lmk_check(recs[k].index == k, $sformatf("round %0d: record %0d read from entry %0d", round,
+                                                k, recs[k].index));
+        lmk_check(!seen.exists(recs[k].seq), $sformatf("round %0d: seq %0d published twice", round,
+                                                       recs[k].seq));
+        foreach (env.mem.done[b])
+          if (env.mem.done[b].number >= since && env.mem.done[b].number < first_after &&
+              env.mem.done[b].b_cycle >= pulse)
+            lmk_check(env.mem.done[b].data[0][63:32] != recs[k].seq,
+                      $sformatf("round %0d: seq %0d of a burst in flight at the restart was published",
+                                round, recs[k].seq));
+        seen[recs[k].seq] = 1;
+        published++;
+        type_published[recs[k].type_[2:0]]++;
+      end
+      check_order(recs, "after the restart");
+      expect_read(env, R_REC_STATUS, 32'h2, "REC_STATUS after the round");
+      env.mem.b_delay_percent = 100;
+      since = first_after;
+    end
+
+    // Every created record is published or counted as dropped of its type
+    env.axil.read(R_REC_NEXT_SEQ, created, resp);
+    env.axil.read(R_EVENT0_MISSED, missed, resp);
+    env.axil.read(R_EVENT1_MISSED, data, resp);
+    missed += data;
+    for (int t = 0; t < 8; t++) begin
+      env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
+      type_drops[t] = data;
+      total_drops += data;
+    end
+    lmk_check(total_drops > 0, "no record dropped");
+    lmk_check(created == published + total_drops,
+              $sformatf("%0d records created, %0d published and %0d dropped", created, published,
+                        total_drops));
+    lmk_check(type_published[REC_EVENT] + type_drops[REC_EVENT] == edges - missed,
+              $sformatf("EVENT: %0d published and %0d dropped of %0d edges less %0d missed",
+                        type_published[REC_EVENT], type_drops[REC_EVENT], edges, missed));
+    for (int t = 0; t < 8; t++)
+      if (t != int'(REC_EVENT) && t != int'(REC_ERROR))
+        lmk_check(type_drops[t] == 0 && type_published[t] == 0,
+                  $sformatf("type %0d: %0d published, %0d dropped", t, type_published[t], type_drops[t]));
+
+    // Sequence gaps are the drops
+    begin
+      int unsigned gaps = 0;
+      for (bit [31:0] q = 0; q < created; q++) if (!seen.exists(q)) gaps++;
+      lmk_check(gaps == total_drops, $sformatf("%0d sequence gaps, %0d drops", gaps, total_drops));
+    end
+    env.axil.read(R_IRQ_STATUS, data, resp);
+    lmk_check(data[12], $sformatf("IRQ_STATUS %h without REC_DROP", data));
+    $display("restart: %0d edges, %0d created, %0d published, %0d dropped (EVENT %0d ERROR %0d)",
+             edges, created, published, total_drops, type_drops[REC_EVENT], type_drops[REC_ERROR]);
+    report(env, "sys_rec_restart_drop", start);
+  endtask
+
+`ifndef LMK_NO_TRACK
+  // TIC WITH A MISSING SLOT
+  // A running GPS slot is disabled after the due strobe of a requested TIC and before the end of
+  // the block that holds T
+  static task sys_tic_missing_slot(lmk_env env);
+    lmk_track_bench bench = new(env, "sys_tic_missing_slot");
+    lmk_strobe_log log = new();
+    lmk_record recs[$];
+    longint start_block;
+    longint unsigned start;
+    longint unsigned n;
+    longint unsigned tic;
+    int unsigned slot = 7;
+    int unsigned tics;
+    bit [1:0] resp;
+
+    env.max_cycles = 400_000;
+    void'(bench.add_gps(4, 0.0, 0.0));
+    bench.setup();
+    env.fe.add_listener(log);
+    start = env.cycle();
+    start_block = bench.block_ahead(BAND_GPS, 8);
+    bench.arm_slot(slot, bench.from_truth(0, 0, start_block, 1));
+    while (env.fe.strobes < 64'(start_block) * BLOCK_LEN * 4 + 4000) env.wait_cycles(200);
+
+    env.host.write(R_TIC_CTRL, 32'h2);
+    n = log.sample_count(env.axil.last_b_cycle);
+    tic = 4 * ((n + 8 + 3) / 4);
+    while (log.sample_count(env.cycle()) < tic + 4) @(posedge env.tb.clk);
+    env.host.disable_slot(slot, resp);
+    lmk_check(resp == RESP_OKAY, $sformatf("disable of running slot %0d answered %0d", slot, resp));
+    env.wait_cycles(3000);
+    env.host.drain(recs);
+
+    foreach (recs[k]) begin
+      if (recs[k].type_ == REC_MEAS && recs[k].slot == slot && recs[k].time_ == tic[47:0])
+        lmk_fail($sformatf("slot %0d latched T %0d after it was disabled: %s", slot, tic, recs[k].sprint()));
+      if (recs[k].type_ != REC_TIC) continue;
+      tics++;
+      lmk_check(recs[k].word64(0) == tic, $sformatf("TIC record %s, expected T %0d", recs[k].sprint(), tic));
+      lmk_check(recs[k].word[4] == (32'h1 << slot) && recs[k].word[5] == 0,
+                $sformatf("expected mask %h %h, expected slot %0d alone", recs[k].word[5], recs[k].word[4], slot));
+      lmk_check(recs[k].word[2] == 0 && recs[k].word[3] == 0,
+                $sformatf("latched mask %h %h with slot %0d disabled", recs[k].word[3], recs[k].word[2], slot));
+    end
+    lmk_check(tics == 1, $sformatf("%0d TIC records, expected 1", tics));
+    report(env, "sys_tic_missing_slot", start);
+  endtask
+
+  // ALL RECORD SOURCES AT ONCE
+  // Two slots dump every millisecond while events on both pins every cycle keep the timebase
+  // offering and the error latch pending on missed events
+  static task sys_rec_all_sources(lmk_env env);
+    lmk_track_bench bench = new(env, "sys_rec_all_sources");
+    lmk_record recs[$];
+    longint start_block;
+    longint unsigned start;
+    longint unsigned storm_begin;
+    int unsigned dumps;
+    bit [31:0] created;
+    bit [31:0] data;
+    bit [1:0] resp;
+    int unsigned total_drops;
+
+    env.max_cycles = 600_000;
+    void'(bench.add_gps(4, 0.0, 0.0));
+    void'(bench.add_gps(9, 100.0, 0.0));
+    bench.setup(1'b0);
+    start = env.cycle();
+    env.host.write(R_EVENT_CTRL, 32'hF3);
+    start_block = bench.block_ahead(BAND_GPS, 8);
+    bench.arm_slot(3, bench.from_truth(0, 0, start_block, 1));
+    bench.arm_slot(30, bench.from_truth(1, 1, start_block, 1));
+    while (env.fe.strobes < 64'(start_block) * BLOCK_LEN * 4 + 1000) env.wait_cycles(200);
+
+    storm_begin = env.cycle();
+    // Drop counters saturate at 65,535, so the storm is kept short enough for exact counts
+    fork
+      repeat (120_000) begin
+        @(posedge env.tb.clk);
+        env.tb.events <= ~env.tb.events;
+      end
+      repeat (24) begin
+        env.wait_cycles(5000);
+        env.host.drain(recs);
+      end
+    join
+    env.wait_cycles(2000);
+    repeat (4) begin
+      env.host.drain(recs);
+      env.wait_cycles(500);
+    end
+
+    env.axil.read(R_REC_NEXT_SEQ, created, resp);
+    for (int t = 0; t < 8; t++) begin
+      env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
+      total_drops += data;
+    end
+    foreach (recs[k]) if (recs[k].type_ == REC_DUMP) dumps++;
+    env.axil.read(R_REC_DROPS + 16'(4 * REC_DUMP), data, resp);
+    check_order(recs, "all sources");
+    lmk_check(created == recs.size() + total_drops,
+              $sformatf("%0d created, %0d read and %0d dropped", created, recs.size(), total_drops));
+    // 120,000 cycles are 1.5 ms, so each slot dumps at least once
+    lmk_check(dumps + data >= 2, $sformatf("%0d dumps read and %0d dropped from two slots", dumps, data));
+    $display("all sources: %0d records, %0d dumps, %0d dropped", recs.size(), dumps, total_drops);
+    report(env, "sys_rec_all_sources", start);
+  endtask
+`endif
 
 endclass
