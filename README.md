@@ -41,7 +41,50 @@ Tests that fail and stay in the list are in `dv/tests/known_issues.txt`, with th
 
 ## Measured results
 
-MEASURED RESULTS PLACEHOLDER
+Figures are those of the last run of each target. Targets of the requirements that depend on units not built yet (transmission time, the 10 g step, the clone handover and the search budget) were not measured.
+
+| Result | Figure | Target |
+| --- | --- | --- |
+| Bit-exact dumps, partials and TIC latches, 48 slots of GPS and GLONASS on four antennas, against the reference model | 194 records over 4.35 ms, no mismatch, every measurement record of a TIC on the same sample | `make test-one TEST=track_all48` |
+| Test list | 46 of 48 entries pass, and the 2 that fail are listed as known issues | `make test` |
+| Line and branch coverage of the RTL, before the last five system tests were added | 99.0 % of lines, 96.4 % of branches, 30 of 37 cover points hit | `make coverage` |
+| Formal proofs (ring replay of both bands, round timing, slot loads, record order) | 5 of 5 pass, four by induction and the record proof bounded at depth 24 | `make formal` |
+| Mutants | 28 of 30 killed, 2 waived with reasons in `dv/mutants/waivers.csv` | `make mutants` |
+| Fixed-point loss against a floating-point chain at 45 dB-Hz | 0.08 to 0.12 dB (bound 1.5 dB) | `make test-one TEST=py_bounds` |
+| Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | `make test-one TEST=py_codes` |
+
+Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock, by the synthesis tool's layout estimate:
+
+| Unit | Cells | Slack | Target |
+| --- | --- | --- | --- |
+| lmk_dfe | 32,117 | +0.09 ns | `make synth-dfe` |
+| lmk_cgen | 1,881 | +0.19 ns | `make synth-cgen` |
+| lmk_sched | 193,096 | +1.01 ns | `make synth-sched` |
+| lmk_corr | 28,622 | +0.28 ns | `make synth-corr` |
+| lmk_tbase | 7,242 | +0.08 ns | `make synth-tbase` |
+| lmk_rec | 7,205 | +0.29 ns | `make synth-rec` |
+| lmk_csr | 8,052 | +0.84 ns | `make synth-csr` |
+| lmk_top | 695,217 | -1.51 ns | `make synth-top` |
+
+The whole design missed the clock by 1.51 ns in a run made before the engine, scheduler and timebase paths were shortened, and it has not been synthesized again since. Place and route has not been run, and the project has no layout target yet.
+
+## Known issues
+
+Tests that fail and stay in the list are also named in `dv/tests/known_issues.txt`, which CI reads.
+
+| Item | Reason |
+| --- | --- |
+| Loops, bit synchronization, snapshot, search and clone | not built yet, so their register regions answer SLVERR and the targets that need them are not measured |
+| Whole-design synthesis | missed the 12.5 ns clock by 1.51 ns before the last path fixes and has not been rerun |
+| Place and route, equivalence of routed netlists, gate-level run from X | not run |
+| Coverage and formal targets | run by hand, not yet part of CI |
+| Cover points of the record and timebase units (late latch, missing slot at a TIC close, restart with bursts outstanding, two drops in one cycle, all sources at once, a set against a W1C clear, a slot response with ready) | seven were not reached by the coverage run; tests aimed at six of them were added afterwards and the coverage was not measured again, and no port stimulus for the late latch is known |
+| sys_rec_restart_drop, sys_rec_all_sources | fail and are listed in the known-issues file with their reasons |
+| A GLONASS block completing on the first cycle of a round that started for a waiting block | the reference model counts an overrun there and the scheduler does not, and no test reaches the case |
+| A code epoch pending across a block boundary | kept in a bit inside the engine, so a host read of the slot words between the two blocks does not show it |
+| Event misses on both inputs in one cycle | counted in one error record, as the error unit takes one pulse per code and cycle |
+| AGC decision at exactly target plus dead band, and outputs with an antenna disabled | not reached by the front-end testbench |
+| lmk_corr.sv | about 770 lines, past the split guideline of 600 lines of logic |
 
 ## Layout
 
