@@ -30,8 +30,7 @@ rtl/corr/lmk_corr_acc.sv
 rtl/corr/lmk_corr_lane.sv
 rtl/corr/lmk_corr_step.sv
 rtl/corr/lmk_corr_table.sv
-rtl/corr/lmk_dump_arb.sv
-rtl/corr/lmk_latch_arb.sv
+rtl/corr/lmk_hold_arb.sv
 rtl/tbase/lmk_tbase.sv
 rtl/tbase/lmk_tbase_event.sv
 rtl/rec/lmk_rec.sv

@@ -114,7 +114,7 @@ Rules chosen where the tracking path leaves a choice
 Output arbiters
 ---------------
 
-``lmk_dump_arb`` and ``lmk_latch_arb`` merge the twelve engine outputs onto one bus each.
+Two instances of ``lmk_hold_arb``, one for dumps and one for latches, merge the twelve engine outputs onto one bus each.
 They pick round-robin, starting after the last engine served, and take one entry per cycle into a registered output.
 An engine's ``ready`` is its grant, which is asserted only when the output register is empty or is being read on the same cycle, so the only combinational path runs from downstream ``ready`` to upstream ``ready``.
 Within one phase at most twelve dumps exist, and the arbiter drains them in twelve cycles when the downstream is always ready.

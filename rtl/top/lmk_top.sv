@@ -212,22 +212,26 @@ module lmk_top
   latch_t latch_bus;
   logic   latch_bus_ready;
 
-  lmk_dump_arb u_dump_arb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .dump_i      (engine_dump),
-    .dump_ready_o(engine_dump_ready),
-    .dump_o      (dump_bus),
-    .dump_ready_i(dump_bus_ready)
+  lmk_hold_arb #(
+    .item_t(dump_t)
+  ) u_dump_arb (
+    .clk_i  (clk_i),
+    .rst_ni (rst_n),
+    .item_i (engine_dump),
+    .ready_o(engine_dump_ready),
+    .item_o (dump_bus),
+    .ready_i(dump_bus_ready)
   );
 
-  lmk_latch_arb u_latch_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .latch_i      (engine_latch),
-    .latch_ready_o(engine_latch_ready),
-    .latch_o      (latch_bus),
-    .latch_ready_i(latch_bus_ready)
+  lmk_hold_arb #(
+    .item_t(latch_t)
+  ) u_latch_arb (
+    .clk_i  (clk_i),
+    .rst_ni (rst_n),
+    .item_i (engine_latch),
+    .ready_o(engine_latch_ready),
+    .item_o (latch_bus),
+    .ready_i(latch_bus_ready)
   );
 
   // TIMEBASE

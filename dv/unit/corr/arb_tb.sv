@@ -19,22 +19,26 @@ module arb_tb;
   latch_t                  latch_out;
   logic                    latch_ready_down;
 
-  lmk_dump_arb u_dump (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .dump_i      (dump_in),
-      .dump_ready_o(dump_ready_up),
-      .dump_o      (dump_out),
-      .dump_ready_i(dump_ready_down)
+  lmk_hold_arb #(
+      .item_t(dump_t)
+  ) u_dump (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .item_i (dump_in),
+      .ready_o(dump_ready_up),
+      .item_o (dump_out),
+      .ready_i(dump_ready_down)
   );
 
-  lmk_latch_arb u_latch (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .latch_i      (latch_in),
-      .latch_ready_o(latch_ready_up),
-      .latch_o      (latch_out),
-      .latch_ready_i(latch_ready_down)
+  lmk_hold_arb #(
+      .item_t(latch_t)
+  ) u_latch (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .item_i (latch_in),
+      .ready_o(latch_ready_up),
+      .item_o (latch_out),
+      .ready_i(latch_ready_down)
   );
 
   initial clk = 1'b0;

@@ -1,13 +1,15 @@
-// Round-robin merge of the engine dumps onto the dump bus.
-module lmk_dump_arb
+// Round-robin merge of one held item per engine onto a bus of one item per cycle.
+module lmk_hold_arb
   import lmk_pkg::*;
-(
+#(
+    parameter type item_t = dump_t  // a packed struct with a valid field
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    input  dump_t [NUM_ENGINE-1:0] dump_i,
-    output logic  [NUM_ENGINE-1:0] dump_ready_o,
-    output dump_t                  dump_o,
-    input  logic                   dump_ready_i
+    input  item_t [NUM_ENGINE-1:0] item_i,
+    output logic  [NUM_ENGINE-1:0] ready_o,
+    output item_t                  item_o,
+    input  logic                   ready_i
 );
 
   `include "lmk_assert.svh"
@@ -18,10 +20,10 @@ module lmk_dump_arb
   logic  [  ENGINE_W-1:0] winner;
   logic                   found;
   logic                   take;
-  dump_t                  out_q;
+  item_t                  out_q;
 
   for (genvar e = 0; e < NUM_ENGINE; e++) begin : g_request
-    assign request[e] = dump_i[e].valid;
+    assign request[e] = item_i[e].valid;
   end
 
   // ROUND-ROBIN PICK
@@ -45,14 +47,14 @@ module lmk_dump_arb
     end
   end
 
-  assign take = found && (!out_q.valid || dump_ready_i);
+  assign take = found && (!out_q.valid || ready_i);
 
   always_comb begin
     grant = '0;
     grant[winner] = take;
   end
 
-  assign dump_ready_o = grant;
+  assign ready_o = grant;
 
   // OUTPUT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,20 +63,20 @@ module lmk_dump_arb
       pointer_q <= '0;
     end else begin
       if (take) begin
-        out_q <= (winner < ENGINE_W'(NUM_ENGINE)) ? dump_i[winner] : '0;
+        out_q <= (winner < ENGINE_W'(NUM_ENGINE)) ? item_i[winner] : '0;
         pointer_q <= (winner == ENGINE_W'(NUM_ENGINE - 1)) ? '0 : winner + 1'b1;
-      end else if (dump_ready_i) begin
+      end else if (ready_i) begin
         out_q.valid <= 1'b0;
       end
     end
   end
 
-  assign dump_o = out_q;
+  assign item_o = out_q;
 
-  `LMK_ASSERT_KNOWN(valid_known, dump_o.valid, clk_i, rst_ni)
-  `LMK_ASSERT_HANDSHAKE(out_handshake, dump_o.valid, dump_ready_i, dump_o, clk_i, rst_ni)
-  `LMK_ASSERT(one_grant, $onehot0(dump_ready_o), clk_i, rst_ni)
-  `LMK_ASSERT(grant_requested, (dump_ready_o & ~request) == '0, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(valid_known, item_o.valid, clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(out_handshake, item_o.valid, ready_i, item_o, clk_i, rst_ni)
+  `LMK_ASSERT(one_grant, $onehot0(ready_o), clk_i, rst_ni)
+  `LMK_ASSERT(grant_requested, (ready_o & ~request) == '0, clk_i, rst_ni)
   `LMK_ASSERT(pointer_range, pointer_q < ENGINE_W'(NUM_ENGINE), clk_i, rst_ni)
   `LMK_ASSERT(winner_range, take |-> (winner < ENGINE_W'(NUM_ENGINE)), clk_i, rst_ni)
   `LMK_COVER(cover_all_waiting, &request, clk_i, rst_ni)
