@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+rtl/include
 rtl/pkg/lmk_pkg.sv
 rtl/corr/lmk_hold_arb.sv

@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+rtl/include
 +incdir+dv/unit/corr
 rtl/pkg/lmk_pkg.sv

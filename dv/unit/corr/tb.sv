@@ -512,25 +512,8 @@ module tb;
   end
 
 
-  // CYCLE WATCHDOG
-  longint unsigned watchdog_cycles;
-  longint unsigned watchdog_limit;
+  localparam longint unsigned WATCHDOG_DEFAULT = 64'd2_000_000;
 
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", watchdog_limit)) begin
-      watchdog_limit = 64'd2_000_000;
-    end
-    watchdog_cycles = 0;
-    forever begin
-      @(posedge clk);
-      watchdog_cycles++;
-      if (watchdog_cycles > watchdog_limit) begin
-        $error("cycle watchdog: no end after %0d cycles", watchdog_limit);
-        $finish;
-      end
-    end
-  end
-
-  final $display("cycles simulated: %0d", watchdog_cycles);
+  `include "lmk_watchdog.svh"
 
 endmodule

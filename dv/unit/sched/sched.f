@@ -1,3 +1,4 @@
++incdir+dv/unit
 -Irtl/include
 rtl/pkg/lmk_pkg.sv
 rtl/pkg/lmk_ctx_pkg.sv
