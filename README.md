@@ -2,7 +2,7 @@
 
 Limerick-GNSS is the digital core of a four-antenna GPS C/A and GLONASS L1OF receiver for launch-vehicle avionics.
 It is written in SystemVerilog for IHP SG13G2 at one 80 MHz clock.
-The interface specification is `doc/interface.rst`, and the tools behind each step are listed in `tools/README.rst`.
+The specification is the Limerick-GNSS interface specification in `doc/`, and the tools behind each step are listed in `tools/`.
 
 ```
  fe[0..3] --> lmk_dfe x4 --> GPS ring, GLONASS ring (x4) ==8 ring buses==> lmk_corr x12 --dumps--> lmk_rec --> AXI4 master
