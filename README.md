@@ -64,9 +64,9 @@ Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock, by the syn
 | lmk_tbase | 7,242 | +0.08 ns | `make synth-tbase` |
 | lmk_rec | 7,205 | +0.29 ns | `make synth-rec` |
 | lmk_csr | 8,052 | +0.84 ns | `make synth-csr` |
-| lmk_top | 695,217 | -1.51 ns | `make synth-top` |
+| lmk_top | 715,139 | -1.70 ns | `make synth-top` |
 
-The whole design missed the clock by 1.51 ns in a run made before the engine, scheduler and timebase paths were shortened, and it has not been synthesized again since. Place and route has not been run, and the project has no layout target yet.
+The whole design misses the clock. The first run missed by 1.51 ns (695,217 cells), and the run after the engine, scheduler and timebase paths were shortened missed by 1.70 ns on the engine's path from the active context to the TIC latch of lane 1, which is not yet pipelined. Place and route has not been run, and the project has no layout target yet.
 
 ## Known issues
 
@@ -75,7 +75,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Item | Reason |
 | --- | --- |
 | Loops, bit synchronization, snapshot, search and clone | not built yet, so their register regions answer SLVERR and the targets that need them are not measured |
-| Whole-design synthesis | missed the 12.5 ns clock by 1.51 ns before the last path fixes and has not been rerun |
+| Whole-design synthesis | misses the 12.5 ns clock by 1.70 ns (best of two attempts 1.51 ns) on the engine's lane-1 TIC latch path |
 | Place and route, equivalence of routed netlists, gate-level run from X | not run |
 | Coverage and formal targets | run by hand, not yet part of CI |
 | Cover points of the record and timebase units (late latch, missing slot at a TIC close, restart with bursts outstanding, two drops in one cycle, all sources at once, a set against a W1C clear, a slot response with ready) | seven were not reached by the coverage run; tests aimed at six of them were added afterwards and the coverage was not measured again, and no port stimulus for the late latch is known |
