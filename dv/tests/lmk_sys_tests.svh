@@ -1412,9 +1412,16 @@ class lmk_sys_tests;
       env.mem.b_delay_percent = 0;
       env.wait_cycles(2000);
       recs.delete();
-      repeat (4) begin
+      // The FIFO can still hold records after the restart, so drain until the writer is idle
+      repeat (40) begin
+        bit [31:0] status;
+        bit [1:0] status_resp;
+        int unsigned count_before;
+        count_before = recs.size();
         env.host.drain(recs);
         env.wait_cycles(300);
+        env.axil.read(R_REC_STATUS, status, status_resp);
+        if (status[1] && recs.size() == count_before) break;
       end
       lmk_check(recs.size() > 0, $sformatf("round %0d: nothing written after the restart", round));
       foreach (recs[k]) begin

@@ -79,7 +79,8 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Place and route, equivalence of routed netlists, gate-level run from X | not run |
 | Coverage and formal targets | run by hand, not yet part of CI |
 | Cover points of the record and timebase units (late latch, missing slot at a TIC close, restart with bursts outstanding, two drops in one cycle, all sources at once, a set against a W1C clear, a slot response with ready) | seven were not reached by the coverage run; tests aimed at six of them were added afterwards and the coverage was not measured again, and no port stimulus for the late latch is known |
-| sys_rec_restart_drop, sys_rec_all_sources | fail and are listed in the known-issues file with their reasons |
+| Records of bursts in flight at a ring restart | sys_rec_restart_drop reads some of them back after the restart, against the Restart rule of the records section, and the cause (record writer or the test's host model) is not yet traced |
+| sys_rec_all_sources | fails because its own slots never start, and is listed in the known-issues file |
 | A GLONASS block completing on the first cycle of a round that started for a waiting block | the reference model counts an overrun there and the scheduler does not, and no test reaches the case |
 | A code epoch pending across a block boundary | kept in a bit inside the engine, so a host read of the slot words between the two blocks does not show it |
 | Event misses on both inputs in one cycle | counted in one error record, as the error unit takes one pulse per code and cycle |
