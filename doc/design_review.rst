@@ -94,7 +94,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - Late write responses after a ring restart advanced the new write index over records that were never written.
      - high
      - A restart completes only after every issued burst has its response. Those responses never move the new index, and their records count as dropped.
-     - sys_axi_error
+     - sys_axi_error and the record proof of the formal flow. sys_rec_restart_drop still reads records of bursts in flight at a restart back after it, which is a listed known issue.
    * - R3-1
      - A master strobe stuck high for 70 cycles shifted the rounds against the block completions for good, and every later round counted a ring overrun and raised the error interrupt although no block was lost.
      - medium
