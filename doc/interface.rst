@@ -164,4 +164,5 @@ Errors
 .. include:: interface/corr.rst
 .. include:: interface/time.rst
 .. include:: interface/records.rst
+.. include:: interface/units.rst
 .. include:: interface/registers.rst

@@ -140,4 +140,99 @@ package lmk_cfg_pkg;
     logic                          irq;          // coalesced record interrupt request
   } rec_status_t;
 
+  // SLOT WINDOW REGISTERS SERVED BY THE LOOPS AND BIT SYNCHRONIZATION
+  // Valid is held until ready. The unit answers each accepted request with one response pulse.
+  typedef struct packed {
+    logic               valid;
+    logic [SLOT_W-1:0]  slot;
+    logic [3:0]         word;     // register index in the unit's part of the slot window
+    logic               write;
+    logic [31:0]        wdata;
+  } unit_req_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               error;
+    logic [31:0]        rdata;
+  } unit_rsp_t;
+
+  // LOOP PROFILES
+  localparam int unsigned NUM_PROFILE = 8;
+
+  typedef struct packed {
+    logic [1:0]         pll_order;    // 2 or 3
+    logic               ambiguity;    // ambiguity count on
+    logic               fll;          // FLL assistance on
+    logic [2:0][31:0]   pll_k;        // k1 in [0]
+    logic [1:0][31:0]   fll_k;
+    logic [31:0]        dll_k;
+    logic [15:0]        lock_threshold;
+    logic [15:0]        loss_time;    // ms
+  } loop_profile_t;
+
+  typedef struct packed {
+    loop_profile_t [NUM_PROFILE-1:0] profile;
+  } loop_cfg_t;
+
+  // BIT SYNCHRONIZATION
+  typedef struct packed {
+    logic               auto_align;   // switch the slot to its tracking mode after sync
+    logic [LEN_W-1:0]   int_len;      // tracking integration length
+    logic [PROFILE_W-1:0] profile;    // tracking profile
+    logic [15:0]        gps_threshold;
+    logic [15:0]        gps_margin;
+    logic [15:0]        glo_threshold;
+    logic [15:0]        glo_margin;
+    logic [4:0]         mark_errors;  // symbol errors allowed in a time mark
+  } bsync_cfg_t;
+
+  // SNAPSHOT
+  typedef struct packed {
+    logic                     start;    // one-cycle pulse
+    logic [ANT_W-1:0]         antenna;
+    band_e                    band;
+    logic signed [FDMA_W-1:0] fdma;
+    logic [16:0]              length;   // samples, at most 65,536
+    logic                     half;     // 1.022 Msps instead of 2.046 Msps
+  } snap_cfg_t;
+
+  typedef struct packed {
+    logic               busy;
+    logic               done;
+    logic               rejected;
+    logic [TIME_W-1:0]  start_sample; // input sample of the first captured sample
+    logic [31:0]        phase;        // resampler phase at that sample
+  } snap_status_t;
+
+  // SEARCH
+  localparam int unsigned ACQ_PEAKS = 4;
+
+  typedef struct packed {
+    logic               start;        // one-cycle pulse
+    logic [PRN_W-1:0]   prn;
+    band_e              band;
+    logic [7:0]         lag_first;    // first group of 128 lags
+    logic [7:0]         lag_count;
+    logic signed [15:0] bin_first;
+    logic [7:0]         bin_count;
+    logic [31:0]        bin_spacing;  // carrier rate units
+    logic [3:0]         coherent;     // ms, 1 to 10
+    logic [7:0]         noncoherent;
+  } acq_cfg_t;
+
+  typedef struct packed {
+    logic [31:0]        power;
+    logic [15:0]        lag;          // half chips
+    logic signed [7:0]  bin;
+  } acq_cell_t;
+
+  typedef struct packed {
+    logic                          busy;
+    logic                          done;
+    logic                          rejected;
+    acq_cell_t [ACQ_PEAKS-1:0]     peak;     // strongest in [0]
+    logic [31:0]                   noise_sum;
+    logic [31:0]                   noise_count;
+  } acq_status_t;
+
 endpackage

@@ -149,8 +149,60 @@ package lmk_ctx_pkg;
     logic                valid;
     logic [SLOT_W-1:0]   slot;
     logic                write;    // state words are written back
+    logic                pending;  // the next block raises the epoch that the code word holds
     ctx_state_t          state;
     ctx_event_t          events;
   } ctx_store_t;
+
+  // HARDWARE COMMITS
+  // Valid is held until ready. The scheduler answers each accepted commit with one response pulse.
+  typedef struct packed {
+    logic               valid;
+    logic [SLOT_W-1:0]  slot;
+    logic [GEN_W-1:0]   generation;   // refused unless it is the slot's current generation
+    ctx_rate_a_t        rate_a;
+    ctx_rate_b_t        rate_b;
+  } rate_commit_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [SLOT_W-1:0]  slot;
+    logic [GEN_W-1:0]   generation;
+    ctx_mode_t          mode;
+  } mode_commit_t;
+
+  typedef struct packed {
+    logic               valid;        // one-cycle pulse
+    logic               refused;
+  } commit_rsp_t;
+
+  // CLONE
+  typedef struct packed {
+    logic                   start;        // one-cycle pulse
+    logic [SLOT_W-1:0]      source;
+    logic [SLOT_W-1:0]      target;
+    logic [ANT_W-1:0]       antenna;
+    logic signed [31:0]     code_offset;  // 2^-16 chip
+    logic signed [31:0]     carr_offset;  // 2^-32 cycle
+    logic signed [31:0]     freq_offset;  // 2^-32 cycle per sample
+    logic [LEN_W-1:0]       int_len;
+    logic [PROFILE_W-1:0]   profile;
+  } clone_req_t;
+
+  typedef struct packed {
+    logic busy;
+    logic done;       // sticky until the next start
+    logic aborted;
+    logic rejected;
+  } clone_status_t;
+
+  // Pulsed when the target's words are written, at least one round before its first load
+  typedef struct packed {
+    logic                   valid;
+    logic [SLOT_W-1:0]      source;
+    logic [SLOT_W-1:0]      target;
+    logic [GEN_W-1:0]       generation;   // the target's new generation
+    logic signed [31:0]     freq_offset;
+  } clone_event_t;
 
 endpackage

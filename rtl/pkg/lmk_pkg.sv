@@ -153,6 +153,19 @@ package lmk_pkg;
     STATUS_RESYNC_LOST  = 4'd4
   } status_code_e;
 
+  // Slot settings that units behind the dump bus need
+  typedef struct packed {
+    logic                     rate_hw;     // rate channel owned by the loops
+    logic                     mode_hw;     // mode channel owned by bit synchronization
+    logic signed [FDMA_W-1:0] fdma;
+    logic [MS_W-1:0]          ms_in_bit;   // ms-in-bit of the dump's epoch
+    logic [LEN_W-1:0]         int_len;     // mode in effect after the dump
+    logic [SPACING_W-1:0]     spacing;
+    logic [LEN_W-1:0]         partial;
+    logic                     wipe;
+    logic [PROFILE_W-1:0]     profile;
+  } dump_slot_t;
+
   typedef struct packed {
     logic                   valid;
     dump_kind_e             kind;
@@ -169,6 +182,7 @@ package lmk_pkg;
     logic [FRAC_W-1:0]      carr_rate;
     logic [FRAC_W-1:0]      code_rate;
     dump_flags_t            flags;
+    dump_slot_t             setting;
     epl_t                   total;
     epl_t                   partial;
   } dump_t;

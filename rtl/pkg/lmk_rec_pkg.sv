@@ -50,7 +50,9 @@ package lmk_rec_pkg;
     ERR_CTX_DOUBLE     = 16'd3,
     ERR_TIC_SKIPPED    = 16'd4,
     ERR_EVENT_MISSED   = 16'd5,
-    ERR_LATE_UPDATE    = 16'd6
+    ERR_LATE_UPDATE    = 16'd6,
+    ERR_LOOP_OVERFLOW  = 16'd7,
+    ERR_COMMIT_REFUSED = 16'd8
   } err_code_e;
 
 endpackage
