@@ -10,8 +10,9 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD = os.path.join(ROOT, "build", "test")
+BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 COVERAGE = os.path.join(BUILD, "coverage")
+TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-j", "0", "--x-assign", "unique", "--x-initial", "unique",
@@ -120,7 +121,7 @@ def main():
         cover = []
         if args.coverage:
             cover = [f"+verilator+coverage+file+{os.path.join(COVERAGE, f'{name}_{seed}.dat')}"]
-        if args.simulator and (name in UNIT_BENCHES or name.startswith(("sys_", "track_"))):
+        if args.simulator and (name in UNIT_BENCHES or name.startswith(TOP_PREFIXES)):
             if name in UNIT_BENCHES:
                 flist, top = UNIT_BENCHES[name]
                 lists = f"-f {flist}"
@@ -147,7 +148,7 @@ def main():
                 ok = code == 0 and check_log(log, name, False)
             else:
                 log = blog
-        elif name.startswith(("sys_", "track_")):
+        elif name.startswith(TOP_PREFIXES):
             if "top" not in built:
                 built["top"] = verilate("top", ["rtl/lmk_top.f", "dv/tb/lmk_tb.f"], "tb_top",
                                         coverage=args.coverage)

@@ -85,6 +85,8 @@ module tb_top;
         if (name.substr(0, 3) == "sys_") lmk_sys_tests::run(name, env, found);
 `ifndef LMK_NO_TRACK
         else if (name.substr(0, 5) == "track_") lmk_track_tests::run(name, env, found);
+        else if (name.substr(0, 4) == "loop_") lmk_loop_tests::run(name, env, found);
+        else if (name.substr(0, 3) == "acq_") lmk_acq_tests::run(name, env, found);
 `endif
       end
       begin

@@ -10,6 +10,8 @@ package lmk_tests_pkg;
   `include "lmk_sys_tests.svh"
 `ifndef LMK_NO_TRACK
   `include "lmk_track_tests.svh"
+  `include "lmk_loop_tests.svh"
+  `include "lmk_acq_tests.svh"
 `endif
 
 endpackage
