@@ -9,6 +9,9 @@ package lmk_model_pkg;
   `include "lmk_model_rec.svh"
   `include "lmk_model_slot.svh"
   `include "lmk_model_track.svh"
+  `include "lmk_model_loop.svh"
+  `include "lmk_model_bsync.svh"
+  `include "lmk_model_acq.svh"
   `include "lmk_model_scoreboard.svh"
 
 endpackage
