@@ -156,6 +156,9 @@ package lmk_cfg_pkg;
     logic [31:0]        rdata;
   } unit_rsp_t;
 
+  // INTERRUPT SOURCES
+  localparam int unsigned IRQ_SOURCES = 18;
+
   // LOOP PROFILES
   localparam int unsigned NUM_PROFILE = 8;
 
@@ -187,6 +190,10 @@ package lmk_cfg_pkg;
   } bsync_cfg_t;
 
   // SNAPSHOT
+  localparam int unsigned SNAP_WORDS = 4096;      // two 2048 x 64-bit macros
+  localparam int unsigned SNAP_ADDR_W = 12;
+  localparam int unsigned SNAP_SAMPLES_PER_WORD = 16;
+
   typedef struct packed {
     logic                     start;    // one-cycle pulse
     logic [ANT_W-1:0]         antenna;
