@@ -156,9 +156,6 @@ package lmk_cfg_pkg;
     logic [31:0]        rdata;
   } unit_rsp_t;
 
-  // INTERRUPT SOURCES
-  localparam int unsigned IRQ_SOURCES = 18;
-
   // LOOP PROFILES
   localparam int unsigned NUM_PROFILE = 8;
 
