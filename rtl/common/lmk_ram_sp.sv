@@ -59,6 +59,18 @@ module lmk_ram_sp #(
           .A_BIST_CLK(1'b0), .A_BIST_EN(1'b0), .A_BIST_MEN(1'b0), .A_BIST_WEN(1'b0),
           .A_BIST_REN(1'b0), .A_BIST_ADDR('0), .A_BIST_DIN('0), .A_BIST_BM('0)
         );
+      end else if (DEPTH <= 64) begin : g_64
+        logic [5:0] addr;
+
+        assign addr = 6'(addr_i);
+
+        RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
+          .A_CLK(clk_i), .A_MEN(req_i), .A_WEN(req_i & we_i), .A_REN(req_i & ~we_i),
+          .A_ADDR(addr), .A_DIN(din[t*TILE_W+:TILE_W]), .A_DLY(1'b1),
+          .A_DOUT(dout[t*TILE_W+:TILE_W]), .A_BM(mask[t*TILE_W+:TILE_W]),
+          .A_BIST_CLK(1'b0), .A_BIST_EN(1'b0), .A_BIST_MEN(1'b0), .A_BIST_WEN(1'b0),
+          .A_BIST_REN(1'b0), .A_BIST_ADDR('0), .A_BIST_DIN('0), .A_BIST_BM('0)
+        );
       end else begin : g_256
         RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
           .A_CLK(clk_i), .A_MEN(req_i), .A_WEN(req_i & we_i), .A_REN(req_i & ~we_i),
@@ -90,7 +102,7 @@ module lmk_ram_sp #(
   end
 
   initial begin
-    assert (BITS <= 4096 || DEPTH inside {256, 512, 1024, 2048})
+    assert (BITS <= 4096 || DEPTH <= 64 || DEPTH inside {256, 512, 1024, 2048})
       else $error("lmk_ram_sp: no macro of depth %0d", DEPTH);
   end
 

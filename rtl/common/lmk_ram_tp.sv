@@ -56,6 +56,20 @@ module lmk_ram_tp #(
           .B_BIST_CLK(1'b0), .B_BIST_EN(1'b0), .B_BIST_MEN(1'b0), .B_BIST_WEN(1'b0),
           .B_BIST_REN(1'b0), .B_BIST_ADDR('0), .B_BIST_DIN('0), .B_BIST_BM('0)
         );
+      end else if (DEPTH <= 64) begin : g_64
+        // The 64-word macro has no bit mask and no test port.
+        logic [5:0] waddr;
+        logic [5:0] raddr;
+
+        assign waddr = 6'(waddr_i);
+        assign raddr = 6'(raddr_i);
+
+        RM_IHPSG13_2P_64x32_c2 u_macro (
+          .A_CLK(clk_i), .A_MEN(we_i), .A_WEN(we_i), .A_REN(1'b0), .A_ADDR(waddr),
+          .A_DIN(din[t*TILE_W+:TILE_W]), .A_DLY(1'b1), .A_DOUT(),
+          .B_CLK(clk_i), .B_MEN(re_i), .B_WEN(1'b0), .B_REN(re_i), .B_ADDR(raddr),
+          .B_DIN('0), .B_DLY(1'b1), .B_DOUT(dout[t*TILE_W+:TILE_W])
+        );
       end else begin : g_256
         RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
           .A_CLK(clk_i), .A_MEN(we_i), .A_WEN(we_i), .A_REN(1'b0), .A_ADDR(waddr_i),
@@ -90,7 +104,7 @@ module lmk_ram_tp #(
   end
 
   initial begin
-    assert (BITS <= 4096 || DEPTH inside {256, 512, 1024})
+    assert (BITS <= 4096 || DEPTH <= 64 || DEPTH inside {256, 512, 1024})
       else $error("lmk_ram_tp: no macro of depth %0d", DEPTH);
   end
 
