@@ -1,0 +1,509 @@
+Tracking loops
+==============
+
+lmk_loop closes the carrier and code loops of every slot in hardware.
+It observes the dump bus, keeps each dump it needs in a queue, and works through the queue one dump at a time on a fixed schedule with one pipelined CORDIC and one pipelined multiplier.
+The loop state of the 48 slots is kept in a single-port RAM.
+For a slot whose parameter word has ``rate_hw`` set, each dump ends in a rate commit into the scheduler, whose target epoch is one integration after the dump's epoch, so the new rates apply two integrations after the one that was measured.
+Every slot, hardware or software, gets its discriminators, lock flags and C/N0 in the slot window.
+
+All arithmetic below is on integers.
+A shift right (``>>>``) is arithmetic and rounds toward minus infinity, and ``sat_n(x)`` clamps x to the signed n-bit range.
+Angles are in cycles, with the unit named at each quantity.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 18 54
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - core clock and asynchronous reset, active low
+   * - ``dump_i``, ``dump_take_i``
+     - in
+     - ``dump_t``, logic
+     - dump bus, a dump is transferred in each cycle with ``dump_take_i`` and ``dump_i.valid`` high
+   * - ``clone_i``
+     - in
+     - ``clone_event_t``
+     - clone event pulse from the scheduler
+   * - ``cfg_i``
+     - in
+     - ``loop_cfg_t``
+     - the eight loop profiles
+   * - ``commit_o``, ``commit_ready_i``
+     - out, in
+     - ``rate_commit_t``, logic
+     - rate commit, valid held until ready
+   * - ``commit_rsp_i``
+     - in
+     - ``commit_rsp_t``
+     - one pulse per accepted commit, with the refusal bit
+   * - ``reg_req_i``, ``reg_req_ready_o``, ``reg_rsp_o``
+     - in, out, out
+     - ``unit_req_t``, logic, ``unit_rsp_t``
+     - slot window words 0 to 7 of the loops (offsets 0x50 to 0x6C)
+   * - ``init_done_o``
+     - out
+     - logic
+     - the state RAM is cleared
+   * - ``lock_lost_o``
+     - out
+     - logic
+     - one-cycle pulse per lock loss, interrupt bit LOCK
+   * - ``overflow_o``
+     - out
+     - logic
+     - one-cycle pulse per dump dropped by the full queue, error code 7 (``ERR_LOOP_OVERFLOW``)
+
+Queue
+-----
+
+Every dump transferred on the bus is written into the queue, whatever its slot, kind or ``rate_hw`` bit, in the cycle of the transfer.
+The queue never holds the bus and has no ready.
+It keeps the slot, kind, generation, band, epoch, ``int_len``, ``profile``, the flags ``partial_valid`` and ``invalid``, both rates, the setting fields ``rate_hw``, ``fdma`` and ``int_len``, the totals and the partials.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Depth
+     - 256 dumps (the smallest depth of the two-port SRAM macro)
+   * - Entry
+     - 512 bits in one two-port RAM row
+   * - Write
+     - in the cycle of the transfer
+   * - Drop
+     - a transfer that finds the queue full is dropped, ``overflow_o`` pulses once in the next cycle, and nothing else changes
+
+The budget is 48 slots at 1 ms, which gives at most one dump per slot per epoch and one status dump per slot at a stop.
+A slot's epochs are 1 ms apart (80,000 cycles), and the loop takes at most 400 cycles per dump, so 48 dumps are served in 19,200 cycles.
+The queue therefore holds at most 48 dumps plus the status dumps of the same millisecond, at most 96, and cannot overflow within the budget.
+An assertion in the RTL checks that no transfer meets a full queue.
+
+Order of processing
+-------------------
+
+The queue is served in order of transfer.
+A clone event is held in a one-entry register and is served before the next queue entry, after the dump in progress.
+Every entry is read together with its slot's state, and the state is written back at the end, so each dump sees the state left by the previous dump of its slot.
+
+For the entry's slot let d = (dump generation - state generation) mod 16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Action
+   * - state stage EMPTY
+     - accepted, the dump initializes the slot (below)
+   * - d from 8 to 15
+     - discarded (a dump of an older generation), state unchanged
+   * - d from 1 to 7
+     - accepted, the dump initializes the slot
+   * - d = 0, stage CLONED
+     - accepted, the dump initializes the slot from the cloned integrators
+   * - d = 0, stage PRIME or TRACK
+     - accepted, normal processing
+
+The dump's ``first`` flag is not used, because the generation and the stage tell a new start apart.
+An accepted status dump (kind STATUS) clears the slot's state to zero with stage EMPTY and the dump's generation.
+An accepted dump with the ``invalid`` flag commits nothing. It changes only the stage, to PRIME, unless it would initialize the slot, in which case the state is left as it was.
+
+Per-slot state
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Width
+     - Content
+   * - stage
+     - 2
+     - 0 EMPTY, 1 CLONED, 2 PRIME, 3 TRACK
+   * - gen
+     - 4
+     - generation of the last accepted dump or clone event
+   * - band
+     - 1
+     - band of the last accepted dump
+   * - F
+     - 50, signed
+     - carrier frequency integrator, 2^-48 cycle per 100 ns
+   * - A
+     - 50, signed
+     - frequency-rate integrator, same unit, per integration
+   * - C0
+     - 32
+     - code rate at initialization
+   * - R0
+     - 32, signed
+     - carrier rate at initialization
+   * - PP
+     - 2 x 16, signed
+     - previous normalized prompt (I, Q)
+   * - EP
+     - 20, signed
+     - previous two-quadrant prompt angle, 2^-20 cycle
+   * - K
+     - 6, signed
+     - ambiguity count, half cycles
+   * - S1, S2
+     - 16, signed
+     - carrier steps committed at the last and the one before, 2^-16 cycle
+   * - PI, PQ
+     - 57
+     - averaged prompt powers
+   * - lock
+     - 3
+     - phase lock, power lock, lost
+   * - timer
+     - 16
+     - loss timer, ms
+   * - CN0
+     - 16
+     - C/N0, 2^-8 dB-Hz
+   * - DP, DF, DD
+     - 26, 22, 17
+     - last PLL, FLL and DLL discriminators
+
+The unit in ``F`` is the GPS band sample (10 Msps), so one set of coefficients serves both bands.
+The NCO rate of a GLONASS slot (20 Msps) is half of it.
+With b the band bit (0 GPS, 1 GLONASS), an NCO rate r (2^-32 per band sample) converts to r << (16 + b) and back by >>> (16 + b).
+
+While ``rst_ni`` is low the unit takes no dump and no request, and it leaves reset with an empty queue and no commit outstanding.
+After reset the unit writes zero into the state of all 48 slots, one slot per cycle, and then raises ``init_done_o``.
+Dumps are queued during the clear and served after it, and slot window requests are not accepted before it.
+
+A clone event copies the source's F and A to the target and adds the offset, F_target = sat_50(F_source + (freq_offset << (16 + b))), with the source's band.
+The target's other fields are cleared, its generation becomes the event's generation and its stage CLONED, or EMPTY if the source's stage is EMPTY.
+The target's first dump (generation equal, stage CLONED) then initializes from these integrators.
+
+Split-bit combining
+-------------------
+
+For each tap X (E, P, L) and component (I, Q) the dump gives two pieces.
+With ``partial_valid`` set the first piece is the partial and the second the total minus the partial. Without it the first piece is the total and the second is zero.
+The pieces agree when the I components of the prompt pieces have the same sign (a negative value against a zero or positive one disagrees).
+The combined value is the first piece plus the second when they agree and the first minus the second otherwise, for all six components with the prompt's decision.
+Combined values are taken as signed 28-bit numbers (the engine's totals stay below 2^26 in magnitude).
+
+Normalization
+-------------
+
+The prompt and the pair early and late are each scaled to 16-bit signed values by a common right shift.
+For a group of values v, let m be the bitwise OR of their magnitudes and n the bit length of m (0 for m = 0).
+The shift is sh = max(0, n - 15) and each value becomes v >>> sh.
+The prompt (I, Q) gives the normalized prompt PN with shift shP, and the four early and late components give EN and LN with one shift.
+
+CORDIC
+------
+
+The CORDIC has 16 iterations (i = 0 to 15), 20-bit signed x and y, and a 22-bit signed angle z in 2^-20 cycle.
+Its inputs are at most 2^17 in magnitude, so normalized values enter shifted left by 2 (``<< 2`` below) to keep two guard bits.
+The angle table is ATAN(i) = round(2^20 atan(2^-i) / 2 pi):
+
+131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5.
+
+Each iteration computes x' and y' from x >>> i and y >>> i of the same iteration.
+
+Vectoring V(x0, y0)
+  If x0 < 0 both inputs are negated, which makes the arctangent two-quadrant.
+  z starts at 0. In iteration i, if y >= 0 then x += y >>> i, y -= x >>> i, z += ATAN(i), otherwise x -= y >>> i, y += x >>> i, z -= ATAN(i).
+  The results are the angle z and the magnitude x (gain 1.6468 not removed).
+  If x0 = y0 = 0 the angle is taken as 0.
+
+Rotation R(x0, y0, z0)
+  In iteration i, if z >= 0 then x -= y >>> i, y += x >>> i, z -= ATAN(i), otherwise x += y >>> i, y -= x >>> i, z += ATAN(i).
+  The results are x and y.
+
+Discriminators
+--------------
+
+PLL
+  ep = angle of V(PN.I << 2, PN.Q << 2), in 2^-20 cycle, two-quadrant (within about ±2^18).
+
+Ambiguity count
+  The count applies when the profile's AMBIGUITY bit is set and the dump's ``int_len`` (the integration that ended) is 4 ms or more. Otherwise K is 0 and eU = ep.
+  The count follows the thesis (section 6.3.1.2, expression 6.3) with the known carrier step of the integration removed from the difference.
+  With s = S2 (the step that took effect at the start of the integration that ended), D_a = ep - EP + 16 s and K = sat_6(K - ((D_a + 2^18) >>> 19)).
+  The phase error is eU = K 2^19 + ep (2^-20 cycle).
+
+FLL
+  The cross and dot products of the previous and the current normalized prompt are
+  cross = PP.I PN.Q - PP.Q PN.I and dot = PP.I PN.I + PP.Q PN.Q.
+  The FLL discriminator is DF = angle of V(dot >>> 14, cross >>> 14) + 16 S2, in 2^-20 cycle per integration.
+  It is the frequency error measured between the centres of the two integrations, and the carrier step between them is added back.
+
+DLL
+  With mE and mL the magnitudes of V(EN.I << 2, EN.Q << 2) and V(LN.I << 2, LN.Q << 2), theta = angle of V(mE >>> 2, mL >>> 2) and y the y result of R(19898, 0, 2 theta - 2^18), the DLL discriminator is DD = -y.
+  This is 2^15 (|E|^2 - |L|^2) / (|E|^2 + |L|^2), normalized by the CORDIC without a divider (19898 is 2^15 divided by the CORDIC gain).
+  If EN and LN are all zero, DD = 0.
+  A positive DD means the received code is ahead of the prompt, so the code rate goes up.
+
+Filters
+-------
+
+The coefficients come from the profile that the dump carries (``dump.profile``), so they change together with ``int_len`` on the first integration of a new mode.
+With k1 to k3 the profile's PLL_K, f1 and f2 its FLL_K and kd its DLL_K, all unsigned 32-bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Rule
+   * - t3
+     - (k3 eU) >>> 16 if PLL_ORDER is 3, else 0
+   * - g2
+     - (f2 DF) >>> 16 if FLL is set, else 0
+   * - A
+     - sat_50(A + t3 + g2)
+   * - g1
+     - (f1 DF) >>> 16 if FLL is set, else 0
+   * - F
+     - sat_50(F + ((k2 eU) >>> 16) + g1 + A), with the new A
+   * - s
+     - sat_16((k1 eU) >>> 28), the carrier step, 2^-16 cycle
+   * - carrier rate
+     - rc = sat_32(F >>> (16 + b))
+   * - aiding
+     - a = (AID (rc - R0)) >>> 40
+   * - DLL term
+     - t = (kd DD) >>> (24 + b)
+   * - code rate
+     - clamp of C0 + a + t to 0 to 2^32 - 1
+
+The DLL is first order: its correction is a rate offset and is not integrated, and the carrier drives the code through the aiding.
+AID is the code-to-carrier frequency ratio times 2^40, round(2^40 / 1540) for GPS and round(2^40 x 0.511 / (1602 + 0.5625 k)) for GLONASS channel k (the slot's ``fdma``), the ratio of the channel's code rate (0.511 MHz) to its carrier (1602 + 0.5625 k MHz):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - AID
+   * - GPS
+     - 713968589
+   * - k = -7 to -1
+     - 351582270, 351458561, 351334938, 351211403, 351087954, 350964592, 350841317
+   * - k = 0 to 6
+     - 350718128, 350595026, 350472010, 350349081, 350226238, 350103480, 349980809
+   * - k = -8 (outside the band plan)
+     - 351706067
+
+Coefficients from bandwidths
+----------------------------
+
+The filter is designed in the discrete domain for the two-integration delay, after the thesis (section 6.3.1.1).
+Per integration of T seconds, with e the phase error and d the frequency error in cycles per integration, the loop is a += kappa3 e + phi2 d, u += kappa2 e + phi1 d + a, step = kappa1 e, where u is the frequency in cycles per integration.
+The step and u computed from integration n apply from the start of integration n + 2.
+The closed-loop characteristic polynomial of the PLL is
+
+2 z (z - 1)^3 + (z + 1)(kappa2 (z - 1) + kappa3 z) + 2 kappa1 (z - 1)^2.
+
+Its roots sum to 3, so we place a triple root at rho and the fourth falls at 3 - 3 rho.
+Matching coefficients gives, with q = 3 - 3 rho, c2 = 6 rho (rho + q), c1 = -2 rho^2 (rho + 3 q) and c0 = 2 rho^3 q:
+
+kappa1 = (c2 + c0 - c1 - 8) / 8, kappa2 = 2 kappa1 - c0, kappa3 = c1 + 2 + 4 kappa1.
+
+For the second-order PLL (kappa3 = 0) the polynomial is 2 z (z - 1)^2 + (z + 1) kappa2 + 2 kappa1 (z - 1), with a double root at rho and the third at q = 2 - 2 rho:
+
+kappa2 = rho^2 + 2 rho q - 1 - rho^2 q, kappa1 = (kappa2 + 2 rho^2 q) / 2.
+
+The FLL alone gives 2 z^2 (z - 1)^2 + (z + 1)((phi1 + phi2) z - phi1), and phi1 and phi2 put a double root at rho by solving the two linear equations P(rho) = 0 and P'(rho) = 0.
+The root follows from the noise bandwidth Bn as rho = exp(-Bn T / beta), with beta = 1.04 for the third-order PLL and 0.625 for the second-order PLL and the FLL (the small-BnT limits of Bn T / -ln rho for these root patterns).
+The achieved bandwidth grows above the nominal one as Bn T grows: the dynamic profile below (30 Hz at 5 ms) has 36.2 Hz and the pull-in profile (15 Hz at 1 ms) 15.4 Hz, from the closed-loop impulse response.
+The registers are
+
+PLL_K1 = round(kappa1 2^24), PLL_K2,3 = round(kappa2,3 2^44 / N), FLL_K1,2 = round(phi1,2 2^44 / N), DLL_K1 = round(4 Bn_DLL T (1 - dt) / 2 x 2^41 / N),
+
+where N = 10,000 T (ms) and dt is the tap offset in chips (DD is about 2^16 tau / (1 - dt) for a code error of tau chips).
+The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks the roots of the combined loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Pull-in
+     - Dynamic
+   * - Integration
+     - 1 ms
+     - 5 ms, bit-aligned
+   * - LOOP_CTRL
+     - order 2, FLL, no ambiguity count (0x0A)
+     - order 3, FLL, ambiguity count (0x0F)
+   * - Bandwidths PLL, FLL, DLL
+     - 15, 8, 2 Hz
+     - 30, 2, 0.5 Hz
+   * - PLL_K1, K2, K3
+     - 762921, 942405, 0
+     - 4658893, 11457992, 508997
+   * - FLL_K1, K2
+     - 43198337, 273745
+     - 10687488, 84440
+   * - DLL_K1 (spacing 4, 1/2 chip)
+     - 439805
+     - 109951
+   * - Largest closed-loop root
+     - 0.9953
+     - 0.9496
+
+Commit
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - slot, generation
+     - the dump's
+   * - rate_a.carr_rate
+     - rc
+   * - rate_a.code_rate
+     - the code rate above
+   * - rate_b.target
+     - dump epoch + ``setting.int_len`` (mod 2^32)
+   * - rate_b.carr_step
+     - s (the step from the first dump, or 0 on a PRIME dump)
+   * - rate_b.code_step
+     - 0
+
+A commit is made for an accepted dump of kind DUMP without the invalid flag whose ``setting.rate_hw`` is set.
+The unit has at most one commit outstanding and waits for its response before it offers the next.
+A refused response increments the slot's 8-bit REFUSED count, which saturates at 255.
+A late update is the scheduler's outcome (tracking section) and is not seen here.
+
+First dump and the stages
+-------------------------
+
+The dump that initializes a slot (stage EMPTY, a newer generation or the clone's first dump) does the following, and nothing else.
+
+* F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A.
+* C0 and R0 take the dump's code and carrier rates.
+* PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step.
+* PI and PQ take this dump's powers, CN0 is computed from them, the lock flags and the timer clear, and the stage becomes PRIME.
+* The window shows eU = ep, DF = 0 and this dump's DD.
+* The commit carries F, the code rate C0 + a with t = 0, and the step s.
+
+A PRIME dump still carries the error from before the first step, so its PLL and FLL filters hold, K stays 0 and its commit's step is 0.
+The DLL, the lock detectors and C/N0 run, and the stage becomes TRACK.
+A TRACK dump runs everything.
+A slot whose ``rate_hw`` is clear runs the same rules with F and A held, and its S1 is 0 since it commits nothing.
+After every accepted dump PP = PN, EP = ep and S2 takes S1 before S1 takes this dump's step.
+
+Lock detectors and C/N0
+-----------------------
+
+The prompt powers are PI = PN.I^2 << 2 shP and PQ = PN.Q^2 << 2 shP (57 bits), averaged as P = P + ((x - P) >>> 4) from the second dump on.
+With S = PI - PQ (averaged), C/N0 is zero if S <= 0 or PQ = 0, and otherwise
+
+L = LOG(S) - LOG(PQ) - 256 + LT(int_len), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
+
+LOG(x) = 256 p + m for x >= 1, with p the index of the leading one of x and m the eight bits below it (filled with zeros below bit 0).
+LT(n) = round(256 log2(1000 / n)) for the dump's ``int_len`` n from 1 to 20 (a length outside that range takes LT(1)):
+
+2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666, 1633, 1604, 1577, 1551, 1527, 1505, 1484, 1464, 1445.
+
+This is C/N0 = S / (2 PQ T) in the log domain (10 log10 2 = 3083 / 1024).
+Phase lock holds when PI > 4 PQ (averaged), that is cos 2 phi above 0.6, and power lock when CN0 is at least the profile's LOCK THRESHOLD.
+The slot is locked when both hold.
+
+The loss timer clears while the slot is locked and otherwise adds ``int_len`` (saturating at 65535).
+When it reaches LOSS_TIME (not 0) and the lost flag is clear, the lost flag and the slot's sticky LOST bit are set and ``lock_lost_o`` pulses once.
+The lost flag clears when the slot is locked again. The slot keeps running throughout.
+The lock flags and the timer update on every accepted dump of kind DUMP without the invalid flag, except the one that initializes the slot.
+
+Slot window registers
+---------------------
+
+Word w is at offset 0x50 + 4w of the slot's window.
+Words 8 to 15 answer with an error. A read or write of words 0 to 7 never does, and writes to read-only fields are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 10 12 52
+
+   * - Word
+     - Name
+     - Type
+     - Bits
+     - Content
+   * - 0
+     - LOOP_LOCK
+     - RO, W1C
+     - 0, 1, 2, 3, 5:4, 31:16
+     - phase lock, power lock, lost, sticky LOST (write 1 clears), stage, loss timer in ms
+   * - 1
+     - LOOP_CN0
+     - RO
+     - 15:0
+     - C/N0 in 2^-8 dB-Hz
+   * - 2
+     - LOOP_PLL
+     - RO
+     - 31:0
+     - eU, signed, 2^-20 cycle
+   * - 3
+     - LOOP_FLL
+     - RO
+     - 31:0
+     - DF, signed, 2^-20 cycle per integration
+   * - 4
+     - LOOP_DLL
+     - RO
+     - 31:0
+     - DD, signed, 2^-15
+   * - 5
+     - LOOP_AMB
+     - RO
+     - 5:0
+     - ambiguity count K, signed
+   * - 6
+     - 
+     - RO
+     - 
+     - zero
+   * - 7
+     - LOOP_REFUSED
+     - RO, WC
+     - 7:0
+     - refused commits, saturating, any write clears
+
+Signed fields are sign-extended to 32 bits.
+The sticky LOST bit and the REFUSED count clear only by reset or by the host, and are set by hardware with priority over a clear in the same cycle.
+Each accepted request gets one response pulse two cycles after it is accepted. A write takes effect in the cycle of acceptance and its response carries zero data.
+Requests wait (``reg_req_ready_o`` low) while the state of a dump or a clone is read or written and during the clear after reset.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Dump processing, queue pop to state write-back
+     - 68 (the budget is 400), one dump after another, measured as 68 by ``make test-one TEST=unit_loop`` for 48 slots at 1 ms
+   * - Commit offered
+     - in the cycle after the write-back, 69 cycles after the dump's transfer when the unit was idle, and held until ready
+   * - Clone event
+     - served in 3 cycles after the dump in progress, and the next dump starts in the cycle after
+   * - Queue peak with 48 slots at 1 ms
+     - 48, measured by the same test
+   * - State clear after reset
+     - 48
+
+The processing time does not depend on the data. It grows only by the cycles in which the commit of the previous dump still waits for ready or its response.

@@ -1,0 +1,1134 @@
+// Unit testbench of the tracking loops.
+module tb_loop;
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+
+  localparam longint unsigned WATCHDOG_DEFAULT = 3_000_000;
+  localparam real PI = 3.14159265358979;
+  localparam int unsigned QUEUE_DEPTH = 256;
+  localparam int unsigned BUDGET = 400;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  `include "lmk_watchdog.svh"
+
+  dump_t        dump;
+  logic         dump_take;
+  clone_event_t clone;
+  loop_cfg_t    cfg;
+  rate_commit_t commit;
+  logic         commit_ready;
+  commit_rsp_t  commit_rsp;
+  unit_req_t    reg_req;
+  logic         reg_ready;
+  unit_rsp_t    reg_rsp;
+  logic         init_done;
+  logic         lock_lost;
+  logic         overflow;
+
+  lmk_loop dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dump_i         (dump),
+      .dump_take_i    (dump_take),
+      .clone_i        (clone),
+      .cfg_i          (cfg),
+      .commit_o       (commit),
+      .commit_ready_i (commit_ready),
+      .commit_rsp_i   (commit_rsp),
+      .reg_req_i      (reg_req),
+      .reg_req_ready_o(reg_ready),
+      .reg_rsp_o      (reg_rsp),
+      .init_done_o    (init_done),
+      .lock_lost_o    (lock_lost),
+      .overflow_o     (overflow)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // COMMIT PORT MODEL
+  // Ready is random with the given percentage. Each accepted commit is answered after 0 to
+  // rsp_delay_max cycles and refused while refuse_count is above zero for its slot.
+  typedef struct {
+    rate_commit_t    commit;
+    longint unsigned cycle;
+    time             at;
+  } seen_commit_t;
+
+  int unsigned     ready_percent = 100;
+  int unsigned     rsp_delay_max = 0;
+  int              refuse_slot = -1;
+  int unsigned     refuse_count = 0;
+  seen_commit_t    commits             [$];
+  longint unsigned cycle_count = 0;
+  int unsigned     rsp_wait = 0;
+  logic            rsp_pending = 1'b0;
+  logic            rsp_refused = 1'b0;
+
+  always @(posedge clk) cycle_count++;
+
+  always @(negedge clk) begin
+    commit_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    commit_rsp <= '0;
+    if (!rst_n) rsp_pending <= 1'b0;
+    if (rst_n && rsp_pending) begin
+      if (rsp_wait == 0) begin
+        commit_rsp.valid <= 1'b1;
+        commit_rsp.refused <= rsp_refused;
+        rsp_pending <= 1'b0;
+      end else begin
+        rsp_wait--;
+      end
+    end
+    if (rst_n && commit.valid && commit_ready) begin
+      seen_commit_t item;
+      item.commit = commit;
+      item.cycle = cycle_count;
+      item.at = $time;
+      commits.push_back(item);
+      if (rsp_pending) fail("commit accepted while a response is still owed");
+      rsp_pending <= 1'b1;
+      rsp_wait = $urandom_range(rsp_delay_max);
+      rsp_refused <= (int'(commit.slot) == refuse_slot) && (refuse_count > 0);
+      if ((int'(commit.slot) == refuse_slot) && (refuse_count > 0)) refuse_count--;
+    end
+  end
+
+  // MONITORS
+  int unsigned     transfers = 0;
+  int unsigned     drops = 0;
+  int unsigned     lost_pulses = 0;
+  longint unsigned last_drop_cycle = 0;
+  time             last_transfer_at = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dump_take && dump.valid) begin
+      transfers++;
+      last_transfer_at = $time;
+    end
+    if (rst_n && overflow) begin
+      drops++;
+      last_drop_cycle = cycle_count;
+    end
+    if (rst_n && lock_lost) lost_pulses++;
+  end
+
+  // DRIVERS
+  task automatic send(input dump_t item);
+    @(negedge clk);
+    dump = item;
+    dump_take = 1'b1;
+    @(negedge clk);
+    dump = '0;
+    dump_take = 1'b0;
+  endtask
+
+  task automatic send_burst(input dump_t items[$]);
+    foreach (items[i]) begin
+      @(negedge clk);
+      dump = items[i];
+      dump_take = 1'b1;
+    end
+    @(negedge clk);
+    dump = '0;
+    dump_take = 1'b0;
+  endtask
+
+  task automatic reg_access(input int slot, input int word, input logic write,
+                            input logic [31:0] wdata, output logic [31:0] rdata,
+                            output logic error);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.slot  = SLOT_W'(slot);
+    reg_req.word  = 4'(word);
+    reg_req.write = write;
+    reg_req.wdata = wdata;
+    do @(posedge clk); while (!reg_ready);
+    @(negedge clk);
+    reg_req = '0;
+    while (!reg_rsp.valid) @(posedge clk);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic read(input int slot, input int word, output logic [31:0] rdata);
+    logic error;
+    reg_access(slot, word, 1'b0, '0, rdata, error);
+    if (error) fail($sformatf("read of slot %0d word %0d answered an error", slot, word));
+  endtask
+
+  task automatic wait_idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Wait until n commits have been seen or the cycle limit passes.
+  task automatic wait_commits(input int n, input int limit);
+    int waited = 0;
+    while ((commits.size() < n) && (waited < limit)) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // DUMP BUILDER
+  typedef struct {
+    int slot;
+    int generation;
+    band_e band;
+    int fdma;
+    logic [31:0] epoch;
+    int int_len;
+    int next_len;
+    int profile;
+    logic rate_hw;
+    logic [31:0] carr_rate;
+    logic [31:0] code_rate;
+    logic first;
+    logic invalid;
+    int pe_i, pe_q, pp_i, pp_q, pl_i, pl_q;
+  } dump_args_t;
+
+  function automatic dump_t make_dump(input dump_args_t a);
+    dump_t d;
+    d = '0;
+    d.valid = 1'b1;
+    d.kind = DUMP_KIND_DUMP;
+    d.slot = SLOT_W'(a.slot);
+    d.generation = GEN_W'(a.generation);
+    d.band = a.band;
+    d.epoch = a.epoch;
+    d.int_len = LEN_W'(a.int_len);
+    d.profile = PROFILE_W'(a.profile);
+    d.carr_rate = a.carr_rate;
+    d.code_rate = a.code_rate;
+    d.flags.first = a.first;
+    d.flags.invalid = a.invalid;
+    d.setting.rate_hw = a.rate_hw;
+    d.setting.fdma = FDMA_W'(a.fdma);
+    d.setting.int_len = LEN_W'(a.next_len);
+    d.setting.profile = PROFILE_W'(a.profile);
+    d.total.e_i = a.pe_i;
+    d.total.e_q = a.pe_q;
+    d.total.p_i = a.pp_i;
+    d.total.p_q = a.pp_q;
+    d.total.l_i = a.pl_i;
+    d.total.l_q = a.pl_q;
+    return d;
+  endfunction
+
+  function automatic dump_args_t default_args(input int slot, input int generation);
+    dump_args_t a;
+    a.slot       = slot;
+    a.generation = generation;
+    a.band       = BAND_GPS;
+    a.fdma       = 0;
+    a.epoch      = 32'd1000;
+    a.int_len    = 1;
+    a.next_len   = 1;
+    a.profile    = 0;
+    a.rate_hw    = 1'b1;
+    a.carr_rate  = 32'd429497;  // 1 kHz at 10 Msps
+    a.code_rate  = 32'd439374970;  // 0.1023 chip per sample
+    a.first      = 1'b1;
+    a.invalid    = 1'b0;
+    a.pe_i       = 15000;
+    a.pe_q       = 1000;
+    a.pp_i       = 30000;
+    a.pp_q       = 2000;
+    a.pl_i       = 15000;
+    a.pl_q       = 1000;
+    return a;
+  endfunction
+
+  // Two-quadrant prompt angle as the first carrier step, 2^-16 cycle, from real arithmetic
+  function automatic int expected_step(input int i, input int q);
+    real angle;
+    if (i < 0) begin
+      i = -i;
+      q = -q;
+    end
+    angle = $atan2(real'(q), real'(i)) / (2.0 * PI);
+    return $floor(angle * 65536.0);
+  endfunction
+
+  // PROFILES
+  // Register values from the worked example of the specification (loop_coeffs.py).
+  task automatic set_profiles();
+    cfg = '0;
+    cfg.profile[0].pll_order = 2'd2;
+    cfg.profile[0].fll = 1'b1;
+    cfg.profile[0].ambiguity = 1'b0;
+    cfg.profile[0].pll_k[0] = 32'd762921;
+    cfg.profile[0].pll_k[1] = 32'd942405;
+    cfg.profile[0].pll_k[2] = 32'd0;
+    cfg.profile[0].fll_k[0] = 32'd43198337;
+    cfg.profile[0].fll_k[1] = 32'd273745;
+    cfg.profile[0].dll_k = 32'd439805;
+    cfg.profile[0].lock_threshold = 16'd0;
+    cfg.profile[0].loss_time = 16'd0;
+    cfg.profile[1].pll_order = 2'd3;
+    cfg.profile[1].fll = 1'b1;
+    cfg.profile[1].ambiguity = 1'b1;
+    cfg.profile[1].pll_k[0] = 32'd4658893;
+    cfg.profile[1].pll_k[1] = 32'd11457992;
+    cfg.profile[1].pll_k[2] = 32'd508997;
+    cfg.profile[1].fll_k[0] = 32'd10687488;
+    cfg.profile[1].fll_k[1] = 32'd84440;
+    cfg.profile[1].dll_k = 32'd109951;
+    cfg.profile[1].lock_threshold = 16'd0;
+    cfg.profile[1].loss_time = 16'd0;
+    // Lock test: pull-in gains, 35 dB-Hz threshold, 10 ms loss time
+    cfg.profile[2] = cfg.profile[0];
+    cfg.profile[2].lock_threshold = 16'(35 * 256);
+    cfg.profile[2].loss_time = 16'd10;
+  endtask
+
+  // RESET
+  task automatic do_reset();
+    rst_n = 1'b0;
+    dump = '0;
+    dump_take = 1'b0;
+    clone = '0;
+    reg_req = '0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TEST: RESET AND FIRST ACCESS
+  task automatic test_init();
+    logic [31:0] rdata;
+    logic error;
+    longint unsigned start;
+    start = cycle_count;
+    if (init_done) fail("init_done high in the cycle after reset");
+    // A request from the first cycle out of reset waits for the clear.
+    reg_access(3, 1, 1'b0, '0, rdata, error);
+    if (!init_done) fail("window answered before init_done");
+    if (error || (rdata != 0)) fail($sformatf("C/N0 after reset %0h error %0b", rdata, error));
+    if (cycle_count - start < 48) fail("state clear shorter than 48 cycles");
+    reg_access(3, 9, 1'b0, '0, rdata, error);
+    if (!error) fail("word 9 did not answer an error");
+    $display("init: state clear and first window access in %0d cycles", cycle_count - start);
+  endtask
+
+  // TEST: FIRST DUMP AND COMMIT FIELDS
+  task automatic test_first_dump();
+    int count;
+    count = commits.size();
+    for (int n = 0; n < 12; n++) begin
+      dump_args_t a;
+      dump_t d;
+      a = default_args(n, 1);
+      a.band = (n % 3 == 2) ? BAND_GLO : BAND_GPS;
+      a.fdma = (n % 14) - 7;
+      a.epoch = $urandom;
+      a.next_len = $urandom_range(20, 1);
+      a.int_len = $urandom_range(20, 1);
+      a.carr_rate = $urandom;
+      a.code_rate = $urandom;
+      a.pp_i = int'($urandom_range(60000)) - 30000;
+      a.pp_q = int'($urandom_range(60000)) - 30000;
+      a.rate_hw = (n != 5);
+      if (!a.rate_hw) begin
+        a.pp_i = 30000;
+        a.pp_q = 100;
+      end
+      d = make_dump(a);
+      send(d);
+      wait_commits(count + 1, 500);
+      if (!a.rate_hw) begin
+        wait_idle(200);
+        if (commits.size() != count) fail("commit for a slot without rate_hw");
+        continue;
+      end
+      if (commits.size() != count + 1) begin
+        fail($sformatf("no commit for slot %0d", n));
+        continue;
+      end
+      // An idle unit offers the commit 69 cycles after the transfer.
+      if ((commits[count].at - last_transfer_at) != 69 * 10) begin
+        fail($sformatf(
+             "commit %0d cycles after the dump", (commits[count].at - last_transfer_at) / 10));
+      end
+      begin
+        rate_commit_t c;
+        int step;
+        int tolerance;
+        c = commits[count].commit;
+        step = expected_step(a.pp_i, a.pp_q);
+        if (c.slot != SLOT_W'(n) || c.generation != 4'd1) fail("commit slot or generation");
+        if (c.rate_b.target != a.epoch + 32'(a.next_len)) fail("commit target");
+        if (c.rate_a.carr_rate != a.carr_rate) fail("first commit carrier rate");
+        if (c.rate_a.code_rate != a.code_rate) fail("first commit code rate");
+        if (c.rate_b.code_step != 0) fail("code step not zero");
+        // Each of the 16 iterations truncates by up to one unit, which the vector's length scales.
+        tolerance = 2 +
+            int'(16.0 * 65536.0 / (2.0 * PI * $sqrt(real'(a.pp_i) ** 2 + real'(a.pp_q) ** 2)));
+        if ((int'(c.rate_b.carr_step) - step > tolerance) || (step - int'(c.rate_b.carr_step) > tolerance)) begin
+          fail($sformatf("first step %0d, prompt angle gives %0d", c.rate_b.carr_step, step));
+        end
+      end
+      count = commits.size();
+    end
+    begin
+      logic [31:0] rdata;
+      read(5, 2, rdata);
+      if (rdata == 0) fail("software slot shows no PLL discriminator");
+      read(5, 1, rdata);
+      if (rdata == 0) fail("software slot shows no C/N0");
+    end
+    $display("first dumps: commit fields checked on 11 slots, none for the software slot");
+  endtask
+
+  // TEST: GENERATIONS
+  task automatic test_generations();
+    dump_args_t a;
+    int base;
+    logic [31:0] rdata;
+    a = default_args(10, 3);
+    a.pp_i = 20000;
+    a.pp_q = 9000;
+    base = commits.size();
+    send(make_dump(a));
+    wait_commits(base + 1, 500);
+    a.generation = 2;
+    a.first = 1'b0;
+    a.epoch += 1;
+    send(make_dump(a));
+    wait_idle(300);
+    if (commits.size() != base + 1) fail("old-generation dump produced a commit");
+    a.generation = 3;
+    a.epoch += 1;
+    send(make_dump(a));
+    wait_commits(base + 2, 500);
+    if (commits.size() != base + 2) fail("no commit for the current generation");
+    else if (commits[base+1].commit.rate_b.carr_step != 0) begin
+      fail("second dump of a generation did not hold its step, so the old dump reset the slot");
+    end
+    a.generation = 4;
+    a.first = 1'b1;
+    a.epoch += 1;
+    send(make_dump(a));
+    wait_commits(base + 3, 500);
+    if (commits.size() != base + 3) fail("no commit for a new generation");
+    else begin
+      if (commits[base+2].commit.generation != 4'd4) fail("new generation not carried");
+      if (commits[base+2].commit.rate_b.carr_step == 0) fail("new generation did not restart");
+    end
+    // A status dump empties the slot.
+    begin
+      dump_t d;
+      d = '0;
+      d.valid = 1'b1;
+      d.kind = DUMP_KIND_STATUS;
+      d.status = STATUS_DISABLED;
+      d.slot = 10;
+      d.generation = 4;
+      send(d);
+    end
+    wait_idle(200);
+    read(10, 0, rdata);
+    if (rdata[5:4] != 2'd0) fail("status dump did not empty the slot");
+    if (commits.size() != base + 3) fail("status dump produced a commit");
+    $display("generations: old dump discarded, new generation restarted, status emptied the slot");
+  endtask
+
+  // TEST: REFUSED COMMITS
+  task automatic test_refused();
+    dump_args_t a;
+    int base;
+    logic [31:0] rdata;
+    logic error;
+    a = default_args(20, 1);
+    refuse_slot = 20;
+    refuse_count = 3;
+    rsp_delay_max = 3;
+    base = commits.size();
+    for (int n = 0; n < 4; n++) begin
+      send(make_dump(a));
+      a.first = 1'b0;
+      a.epoch += 1;
+      wait_commits(base + n + 1, 500);
+    end
+    wait_idle(20);
+    read(20, 7, rdata);
+    if (rdata != 3) fail($sformatf("refused count %0d, 3 refused", rdata));
+    read(21, 7, rdata);
+    if (rdata != 0) fail("refused count on another slot");
+    reg_access(20, 7, 1'b1, 32'h0, rdata, error);
+    if (error || (rdata != 0)) fail("write of LOOP_REFUSED answered data or an error");
+    read(20, 7, rdata);
+    if (rdata != 0) fail("refused count not cleared by a write");
+    refuse_slot   = -1;
+    rsp_delay_max = 0;
+    $display("refused: 3 refusals counted and cleared");
+  endtask
+
+  // REFERENCE OF THE LOCK DETECTORS
+  // Integer rules of the specification for a slot whose prompt fits in 16 bits.
+  longint ref_pi;
+  longint ref_pq;
+  int     ref_timer;
+  bit     ref_lost;
+
+  function automatic int ref_log(input longint x);
+    int p;
+    longint aligned;
+    if (x <= 0) return 0;
+    p = 0;
+    for (int i = 0; i < 63; i++) if (x[i]) p = i;
+    aligned = (p >= 8) ? (x >> (p - 8)) : (x << (8 - p));
+    return 256 * p + int'(aligned & 255);
+  endfunction
+
+  function automatic int ref_cn0(input int int_len);
+    longint s;
+    longint scaled;
+    int l;
+    int lt;
+    s = ref_pi - ref_pq;
+    if ((s <= 0) || (ref_pq == 0)) return 0;
+    lt = int'($floor(256.0 * $ln(1000.0 / int_len) / $ln(2.0) + 0.5));
+    l = ref_log(s) - ref_log(ref_pq) - 256 + lt;
+    scaled = (longint'(l) * 3083) >>> 10;
+    if (scaled < 0) return 0;
+    if (scaled > 65535) return 65535;
+    return int'(scaled);
+  endfunction
+
+  // TEST: SPLIT-BIT COMBINING
+  // Partial and remainder with and without a sign flip between them. The window shows the first
+  // dump's prompt angle, C/N0 and DLL discriminator, which follow from the combined values. The
+  // pieces differ in phase, so a sum where a difference belongs changes the angle.
+  task automatic test_split_bit();
+    int first_p [2] = '{12000, 3000};
+    int first_e [2] = '{6000, 1500};
+    int first_l [2] = '{3000, 700};
+    int second_p[2] = '{8000, -4000};
+    int second_e[2] = '{4000, -3000};
+    int second_l[2] = '{2500, 1500};
+    for (int flip = 0; flip < 2; flip++) begin
+      dump_args_t a;
+      dump_t d;
+      int sign;
+      int comb_p[2];
+      int comb_e[2];
+      int comb_l[2];
+      logic [31:0] rdata;
+      real angle;
+      real power_e;
+      real power_l;
+      real expected_dll;
+      int expected_cn0;
+      sign = flip ? -1 : 1;
+      a = default_args(44, 7 + flip);
+      a.int_len = 10;
+      a.pp_i = first_p[0] + sign * second_p[0];
+      a.pp_q = first_p[1] + sign * second_p[1];
+      a.pe_i = first_e[0] + sign * second_e[0];
+      a.pe_q = first_e[1] + sign * second_e[1];
+      a.pl_i = first_l[0] + sign * second_l[0];
+      a.pl_q = first_l[1] + sign * second_l[1];
+      d = make_dump(a);
+      d.flags.partial_valid = 1'b1;
+      d.partial.p_i = first_p[0];
+      d.partial.p_q = first_p[1];
+      d.partial.e_i = first_e[0];
+      d.partial.e_q = first_e[1];
+      d.partial.l_i = first_l[0];
+      d.partial.l_q = first_l[1];
+      send(d);
+      wait_idle(150);
+      // Rectified pieces add coherently whatever the flip.
+      for (int c = 0; c < 2; c++) begin
+        comb_p[c] = first_p[c] + second_p[c];
+        comb_e[c] = first_e[c] + second_e[c];
+        comb_l[c] = first_l[c] + second_l[c];
+      end
+      angle = $atan2(real'(comb_p[1]), real'(comb_p[0])) / (2.0 * PI) * 1048576.0;
+      read(44, 2, rdata);
+      if ((real'($signed(rdata)) - angle > 12.0) || (angle - real'($signed(rdata)) > 12.0)) begin
+        fail($sformatf(
+             "split-bit PLL discriminator %0d, combined prompt gives %0.1f", $signed(rdata), angle
+             ));
+      end
+      ref_pi = longint'(comb_p[0]) * comb_p[0];
+      ref_pq = longint'(comb_p[1]) * comb_p[1];
+      expected_cn0 = ref_cn0(10);
+      read(44, 1, rdata);
+      if (rdata != 32'(expected_cn0))
+        fail($sformatf("split-bit C/N0 %0d, reference %0d", rdata, expected_cn0));
+      power_e = real'(comb_e[0]) ** 2 + real'(comb_e[1]) ** 2;
+      power_l = real'(comb_l[0]) ** 2 + real'(comb_l[1]) ** 2;
+      expected_dll = 32768.0 * (power_e - power_l) / (power_e + power_l);
+      read(44, 4, rdata);
+      if ((real'($signed(
+              rdata
+          )) - expected_dll > 64.0) || (expected_dll - real'($signed(
+              rdata
+          )) > 64.0)) begin
+        fail($sformatf(
+             "split-bit DLL discriminator %0d, combined taps give %0.1f",
+             $signed(
+                 rdata
+             ),
+             expected_dll
+             ));
+      end
+    end
+    $display("split-bit: partial and remainder combined with and without a sign flip");
+  endtask
+
+  // TEST: FILTER ARITHMETIC
+  // Three dumps of one slot on the dynamic profile. The third commit follows from the
+  // discriminators that the window shows, through the filter rules of the specification.
+  task automatic test_filter();
+    dump_args_t a;
+    int base;
+    int angles[3] = '{300, -900, 1500};  // prompt angles, 2^-20 cycle
+    logic [31:0] pll;
+    logic [31:0] fll;
+    logic [31:0] dll;
+    longint e_u;
+    longint d_f;
+    longint d_d;
+    longint accel;
+    longint freq;
+    longint rate;
+    longint step;
+    longint code;
+    longint aid;
+    longint first_step;
+    real expected_fll;
+    rate_commit_t c;
+    a = default_args(45, 7);
+    a.profile = 1;
+    a.int_len = 5;
+    a.next_len = 5;
+    a.carr_rate = 32'd2000000;
+    a.code_rate = 32'd439374970;
+    a.pe_i = 9000;
+    a.pe_q = 0;
+    a.pl_i = 7000;
+    a.pl_q = 0;
+    base = commits.size();
+    for (int n = 0; n < 3; n++) begin
+      real phi;
+      phi = 2.0 * PI * real'(angles[n]) / 1048576.0;
+      a.pp_i = $rtoi(25000.0 * $cos(phi));
+      a.pp_q = $rtoi(25000.0 * $sin(phi));
+      a.first = (n == 0);
+      send(make_dump(a));
+      a.epoch += 5;
+      wait_commits(base + n + 1, 500);
+    end
+    if (commits.size() != base + 3) begin
+      fail("filter test: commits missing");
+      return;
+    end
+    wait_idle(4);
+    read(45, 2, pll);
+    read(45, 3, fll);
+    read(45, 4, dll);
+    e_u = longint'($signed(pll));
+    d_f = longint'($signed(fll));
+    d_d = longint'($signed(dll));
+    first_step = longint'(commits[base].commit.rate_b.carr_step);
+    // Discriminators against real arithmetic
+    if ((e_u - angles[2] > 12) || (angles[2] - e_u > 12))
+      fail($sformatf("PLL discriminator %0d", e_u));
+    expected_fll = real'(angles[2] - angles[1]) + 16.0 * real'(first_step);
+    if ((real'(d_f) - expected_fll > 24.0) || (expected_fll - real'(d_f) > 24.0)) begin
+      fail($sformatf("FLL discriminator %0d, expected %0.1f", d_f, expected_fll));
+    end
+    if ((real'(d_d) - 32768.0 * (81.0 - 49.0) / 130.0 > 64.0) || (32768.0 * (81.0 - 49.0) / 130.0 - real'(d_d) > 64.0)) begin
+      fail($sformatf("DLL discriminator %0d", d_d));
+    end
+    // Filters
+    accel = ((longint'(cfg.profile[1].pll_k[2]) * e_u) >>> 16) + ((longint'(cfg.profile[1].fll_k[1]) * d_f) >>> 16);
+    freq = (longint'(a.carr_rate) <<< 16) + ((longint'(cfg.profile[1].pll_k[1]) * e_u) >>> 16)
+         + ((longint'(cfg.profile[1].fll_k[0]) * d_f) >>> 16) + accel;
+    rate = freq >>> 16;
+    step = (longint'(cfg.profile[1].pll_k[0]) * e_u) >>> 28;
+    aid = 713968589;
+    code = longint'(a.code_rate) + ((aid * (rate - longint'(a.carr_rate))) >>> 40)
+         + ((longint'(cfg.profile[1].dll_k) * d_d) >>> 24);
+    c = commits[base+2].commit;
+    if (c.rate_b.carr_step != 16'(step))
+      fail($sformatf("filter step %0d, expected %0d", c.rate_b.carr_step, step));
+    if (c.rate_a.carr_rate != 32'(rate))
+      fail($sformatf("filter carrier rate %0d, expected %0d", c.rate_a.carr_rate, rate));
+    if (c.rate_a.code_rate != 32'(code))
+      fail($sformatf("filter code rate %0d, expected %0d", c.rate_a.code_rate, code));
+    if (commits[base+1].commit.rate_b.carr_step != 0) fail("second dump stepped the carrier");
+    if (commits[base+1].commit.rate_a.carr_rate != a.carr_rate)
+      fail("second dump moved the carrier rate");
+    $display("filter: third commit matches the filter rules (step %0d, rate %0d, code rate %0d)",
+             step, rate, code);
+  endtask
+
+  // TEST: 48 SLOTS AT 1 MS
+  task automatic test_budget();
+    int unsigned worst = 0;
+    int unsigned peak = 0;
+    longint unsigned total = 0;
+    int unsigned measured = 0;
+    for (int ms = 0; ms < 4; ms++) begin
+      dump_t burst[$];
+      int base;
+      int hw_count;
+      longint unsigned start;
+      longint unsigned previous;
+      hw_count = 0;
+      burst = {};
+      for (int slot = 0; slot < NUM_SLOT; slot++) begin
+        dump_args_t a;
+        a = default_args(slot, 6);
+        a.epoch = 32'd5000 + 32'(ms);
+        a.first = (ms == 0);
+        a.rate_hw = (ms < 2) || (slot % 4 != 3);
+        a.pp_i = 25000 + slot * 10;
+        a.pp_q = 500 - slot * 20;
+        hw_count += a.rate_hw;
+        burst.push_back(make_dump(a));
+      end
+      if (ms == 3) begin
+        ready_percent = 50;
+        rsp_delay_max = 3;
+      end
+      base  = commits.size();
+      start = cycle_count + 1;
+      fork
+        send_burst(burst);
+        begin
+          for (int k = 0; k < 200; k++) begin
+            @(posedge clk);
+            if (dut.u_queue.count_q > peak) peak = dut.u_queue.count_q;
+          end
+        end
+      join
+      wait_commits(base + hw_count, NUM_SLOT * BUDGET);
+      if (commits.size() != base + hw_count) begin
+        fail($sformatf(
+             "ms %0d: %0d commits for %0d hardware slots", ms, commits.size() - base, hw_count));
+        continue;
+      end
+      previous = start;
+      for (int k = base; k < commits.size(); k++) begin
+        rate_commit_t c;
+        int unsigned  gap;
+        c = commits[k].commit;
+        if ((ms >= 2) && (c.slot % 4 == 3)) fail("commit for a software slot");
+        if (c.rate_b.target != 32'd5001 + 32'(ms)) fail("target in the budget run");
+        // Hardware slots only: a software slot between two commits adds its own dump time.
+        gap = int'(commits[k].cycle - previous);
+        if ((k > base) && (ms < 2) && (gap > worst)) worst = gap;
+        previous = commits[k].cycle;
+      end
+      total += commits[commits.size()-1].cycle - start;
+      measured += NUM_SLOT;
+      ready_percent = 100;
+      rsp_delay_max = 0;
+    end
+    if (worst > BUDGET) fail($sformatf("%0d cycles per dump, budget %0d", worst, BUDGET));
+    if (drops != 0) fail("dumps dropped within the budget");
+    $display(
+        "budget: 48 slots at 1 ms, worst %0d cycles per dump, mean %0d (with commit backpressure), queue peak %0d",
+        worst, total / measured, peak);
+  endtask
+
+  // TEST: LOCK DETECTORS, LOSS TIMER AND LOCK_LOST
+  task automatic test_lock();
+    dump_args_t a;
+    logic [31:0] rdata;
+    int base;
+    int pulses_before;
+    int weak_dumps;
+    int expected_cn0;
+    real exact_db;
+    logic [31:0] status;
+    logic write_error;
+    int lost_after;
+    localparam int WEAK_DUMPS = 120;
+    lost_after = 0;
+    a = default_args(30, 7);
+    a.profile = 2;
+    a.epoch = 32'd9000;
+    base = commits.size();
+    pulses_before = lost_pulses;
+    ref_timer = 0;
+    ref_lost = 0;
+    // Strong prompt
+    for (int n = 0; n < 20; n++) begin
+      longint pi_new;
+      longint pq_new;
+      a.pp_i = 3000;
+      a.pp_q = (n % 2) ? 150 : -150;
+      pi_new = longint'(a.pp_i) * a.pp_i;
+      pq_new = longint'(a.pp_q) * a.pp_q;
+      if (n == 0) begin
+        ref_pi = pi_new;
+        ref_pq = pq_new;
+      end else begin
+        ref_pi = ref_pi + ((pi_new - ref_pi) >>> 4);
+        ref_pq = ref_pq + ((pq_new - ref_pq) >>> 4);
+      end
+      send(make_dump(a));
+      a.first = 1'b0;
+      a.epoch += 1;
+      wait_commits(base + n + 1, 500);
+      if (commits.size() != base + n + 1) fail("lock test dump without a commit");
+    end
+    read(30, 0, status);
+    read(30, 1, rdata);
+    expected_cn0 = ref_cn0(1);
+    exact_db = 10.0 * $log10(real'(ref_pi - ref_pq) / (2.0 * real'(ref_pq) * 1.0e-3));
+    if (rdata != 32'(expected_cn0)) fail($sformatf("C/N0 %0d, reference %0d", rdata, expected_cn0));
+    if ((real'(rdata) / 256.0 - exact_db > 0.6) || (exact_db - real'(rdata) / 256.0 > 0.6)) begin
+      fail($sformatf("C/N0 %0.2f dB-Hz against %0.2f", real'(rdata) / 256.0, exact_db));
+    end
+    if (status[2:0] != 3'b011) fail($sformatf("strong prompt lock status %0b", status[3:0]));
+    $display("lock: strong prompt locked, C/N0 %0.2f dB-Hz (exact %0.2f)", real'(rdata) / 256.0,
+             exact_db);
+
+    // Weak prompt until the loss time has passed
+    weak_dumps = 0;
+    for (int n = 0; n < WEAK_DUMPS; n++) begin
+      longint pi_new;
+      longint pq_new;
+      logic   locked;
+      a.pp_i = 200;
+      a.pp_q = (n % 2) ? 180 : -180;
+      pi_new = longint'(a.pp_i) * a.pp_i;
+      pq_new = longint'(a.pp_q) * a.pp_q;
+      ref_pi = ref_pi + ((pi_new - ref_pi) >>> 4);
+      ref_pq = ref_pq + ((pq_new - ref_pq) >>> 4);
+      locked = (ref_pi > 4 * ref_pq) && (ref_cn0(1) >= 35 * 256);
+      if (locked) begin
+        ref_timer = 0;
+        ref_lost  = 0;
+      end else begin
+        ref_timer += 1;
+        if (ref_timer >= 10) ref_lost = 1;
+      end
+      send(make_dump(a));
+      a.epoch += 1;
+      weak_dumps++;
+      wait_commits(base + 20 + n + 1, 500);
+      wait_idle(4);
+      read(30, 0, status);
+      if (status[31:16] != 16'(ref_timer) || status[2] != ref_lost) begin
+        fail($sformatf(
+             "weak dump %0d: timer %0d lost %0b, reference %0d %0b",
+             n,
+             status[31:16],
+             status[2],
+             ref_timer,
+             ref_lost
+             ));
+      end
+      if (ref_lost && (lost_pulses == pulses_before)) fail("lock loss without a lock_lost pulse");
+      if (ref_lost && (lost_after == 0)) lost_after = n + 1;
+      if (!ref_lost && (lost_pulses != pulses_before)) fail("lock_lost pulse before the loss time");
+    end
+    if (lost_pulses != pulses_before + 1)
+      fail($sformatf("%0d lock_lost pulses", lost_pulses - pulses_before));
+    if (!status[3]) fail("sticky LOST not set");
+    reg_access(30, 0, 1'b1, 32'h8, rdata, write_error);
+    if (write_error) fail("write of LOOP_LOCK answered an error");
+    read(30, 0, status);
+    if (status[3]) fail("sticky LOST not cleared by a write of 1");
+    if (!status[2]) fail("lost flag cleared by the sticky clear");
+    if (commits.size() != base + 20 + WEAK_DUMPS) fail("slot stopped committing while unlocked");
+
+    // Strong again
+    for (int n = 0; n < 40; n++) begin
+      a.pp_i = 3000;
+      a.pp_q = (n % 2) ? 150 : -150;
+      send(make_dump(a));
+      a.epoch += 1;
+      wait_commits(base + 20 + WEAK_DUMPS + n + 1, 500);
+    end
+    read(30, 0, status);
+    if (status[2:0] != 3'b011) fail($sformatf("relock status %0b", status[2:0]));
+    if (lost_pulses != pulses_before + 1) fail("lock_lost pulsed again");
+    $display(
+        "lock: lost after %0d ms of weak prompt (10 ms under the threshold), one pulse, sticky cleared, relocked",
+        lost_after);
+  endtask
+
+  // CLOSED-LOOP PLANT
+  // The plant integrates carrier and code against the committed rates and steps. A commit
+  // applies at the start of the integration whose start epoch equals its target.
+  task automatic run_plant(input int slot, input band_e band, input int fdma, input int profile,
+                           input int int_len, input real freq_error_hz, input real code_error_chips,
+                           input int dumps, input real amplitude, output real phase_error,
+                           output real freq_error, output real code_error);
+    real                 samples_per_ms;
+    real                 carrier_hz;
+    real                 code_hz;
+    real                 true_freq;  // cycles per sample
+    real                 true_code;  // chips per sample
+    real                 nco_freq;
+    real                 nco_code;
+    real                 phase;  // carrier error at the integration start, cycles
+    real                 tau;  // code error, received minus prompt, chips
+    real                 offset;
+    logic         [31:0] epoch;
+    logic         [31:0] carr_rate;
+    logic         [31:0] code_rate;
+    rate_commit_t        pending                                                  [$];
+    int                  base;
+    dump_args_t          a;
+    samples_per_ms = (band == BAND_GPS) ? 10000.0 : 20000.0;
+    carrier_hz     = (band == BAND_GPS) ? 1575.42e6 : (1602.0e6 + 0.5625e6 * fdma);
+    code_hz        = (band == BAND_GPS) ? 1.023e6 : 0.511e6;
+    true_freq      = 2000.0 / (samples_per_ms * 1000.0);
+    true_code      = (code_hz + 2000.0 * code_hz / carrier_hz) / (samples_per_ms * 1000.0);
+    nco_freq       = true_freq - freq_error_hz / (samples_per_ms * 1000.0);
+    nco_code       = true_code;
+    carr_rate      = 32'($rtoi(nco_freq * 4294967296.0));
+    code_rate      = 32'($rtoi(nco_code * 4294967296.0));
+    phase          = 0.3;
+    tau            = code_error_chips;
+    offset         = 0.5;  // tap offset of spacing 4
+    epoch          = 32'd20000;
+    a              = default_args(slot, 7);
+    a.band         = band;
+    a.fdma         = fdma;
+    a.profile      = profile;
+    a.int_len      = int_len;
+    a.next_len     = int_len;
+    base           = commits.size();
+    for (int n = 0; n < dumps; n++) begin
+      real n_samples;
+      real mean_phase;
+      real mean_tau;
+      real dfreq;
+      real amp;
+      real e_amp;
+      real l_amp;
+      // Updates that apply at this integration's start
+      for (int k = 0; k < pending.size(); k++) begin
+        if (pending[k].rate_b.target == epoch) begin
+          carr_rate = pending[k].rate_a.carr_rate;
+          code_rate = pending[k].rate_a.code_rate;
+          phase -= real'(pending[k].rate_b.carr_step) / 65536.0;
+          pending.delete(k);
+          break;
+        end
+      end
+      nco_freq = real'($signed(carr_rate)) / 4294967296.0;
+      nco_code = real'(code_rate) / 4294967296.0;
+      n_samples = samples_per_ms * int_len;
+      dfreq = true_freq - nco_freq;
+      mean_phase = phase + dfreq * n_samples / 2.0;
+      mean_tau = tau + (true_code - nco_code) * n_samples / 2.0;
+      amp = amplitude * int_len;
+      if (dfreq * n_samples != 0.0) begin
+        amp = amp * $sin(PI * dfreq * n_samples) / (PI * dfreq * n_samples);
+      end
+      e_amp = amp * (1.0 - ((offset - mean_tau) > 0 ? (offset - mean_tau) : (mean_tau - offset)));
+      l_amp = amp * (1.0 - ((offset + mean_tau) > 0 ? (offset + mean_tau) : -(offset + mean_tau)));
+      amp = amp * (1.0 - (mean_tau > 0 ? mean_tau : -mean_tau));
+      a.epoch = epoch + 32'(int_len);
+      a.first = (n == 0);
+      a.carr_rate = carr_rate;
+      a.code_rate = code_rate;
+      a.pp_i = $rtoi(amp * $cos(2.0 * PI * mean_phase));
+      a.pp_q = $rtoi(amp * $sin(2.0 * PI * mean_phase));
+      a.pe_i = $rtoi(e_amp * $cos(2.0 * PI * mean_phase));
+      a.pe_q = $rtoi(e_amp * $sin(2.0 * PI * mean_phase));
+      a.pl_i = $rtoi(l_amp * $cos(2.0 * PI * mean_phase));
+      a.pl_q = $rtoi(l_amp * $sin(2.0 * PI * mean_phase));
+      send(make_dump(a));
+      phase += dfreq * n_samples;
+      phase -= $floor(phase + 0.5);
+      tau += (true_code - nco_code) * n_samples;
+      epoch += 32'(int_len);
+      wait_commits(base + n + 1, 1000);
+      if (commits.size() != base + n + 1) begin
+        fail("plant: commit missing");
+        break;
+      end
+      pending.push_back(commits[base+n].commit);
+    end
+    phase_error = phase - $floor(2.0 * phase + 0.5) / 2.0;  // Costas ambiguity
+    freq_error  = (true_freq - nco_freq) * samples_per_ms * 1000.0;
+    code_error  = tau;
+  endtask
+
+  task automatic test_pull_in();
+    real phase_error;
+    real freq_error;
+    real code_error;
+    logic [31:0] status;
+    run_plant(40, BAND_GPS, 0, 0, 1, 12.0, 0.15, 400, 20000.0, phase_error, freq_error, code_error);
+    $display(
+        "pull-in, GPS 1 ms, 12 Hz and 0.15 chip off: after 400 ms phase %0.4f cycle, frequency %0.3f Hz, code %0.4f chip",
+        phase_error, freq_error, code_error);
+    if ((phase_error > 0.03) || (phase_error < -0.03)) fail("pull-in phase error");
+    if ((freq_error > 0.5) || (freq_error < -0.5)) fail("pull-in frequency error");
+    if ((code_error > 0.03) || (code_error < -0.03)) fail("pull-in code error");
+    read(40, 0, status);
+    if (!status[0]) fail("no phase lock after pull-in");
+    run_plant(41, BAND_GLO, 3, 1, 5, 4.0, -0.1, 200, 4000.0, phase_error, freq_error, code_error);
+    $display(
+        "dynamic, GLONASS k=3 5 ms, 4 Hz and -0.1 chip off: after 1 s phase %0.4f cycle, frequency %0.3f Hz, code %0.4f chip",
+        phase_error, freq_error, code_error);
+    if ((phase_error > 0.03) || (phase_error < -0.03)) fail("dynamic phase error");
+    if ((freq_error > 0.5) || (freq_error < -0.5)) fail("dynamic frequency error");
+    if ((code_error > 0.03) || (code_error < -0.03)) fail("dynamic code error");
+  endtask
+
+  // TEST: CLONE
+  task automatic test_clone();
+    dump_args_t a;
+    int base;
+    rate_commit_t source_last;
+    base = commits.size();
+    source_last = commits[base-1].commit;
+    if (source_last.slot != 41) begin
+      fail("clone test needs the dynamic run just before");
+      return;
+    end
+    @(negedge clk);
+    clone.valid = 1'b1;
+    clone.source = 41;
+    clone.target = 43;
+    clone.generation = 7;
+    clone.freq_offset = 1000;
+    @(negedge clk);
+    clone = '0;
+    wait_idle(10);
+    a = default_args(43, 7);
+    a.band = BAND_GLO;
+    a.fdma = 3;
+    a.profile = 1;
+    a.carr_rate = 32'd12345;
+    a.pp_i = 20000;
+    a.pp_q = 0;
+    send(make_dump(a));
+    wait_commits(base + 1, 500);
+    if (commits.size() != base + 1) fail("no commit from the clone target");
+    else if (commits[base].commit.rate_a.carr_rate != source_last.rate_a.carr_rate + 32'd1000) begin
+      fail($sformatf(
+           "clone carrier rate %0d, source %0d plus 1000",
+           commits[base].commit.rate_a.carr_rate,
+           source_last.rate_a.carr_rate
+           ));
+    end
+    $display("clone: target starts from the source's integrators plus the offset");
+  endtask
+
+  // TEST: OVERFLOW
+  task automatic test_overflow();
+    dump_t burst[$];
+    int base;
+    int drops_before;
+    int unsigned violations;
+    violations = 0;
+    $assertoff;
+    base = commits.size();
+    drops_before = drops;
+    for (int n = 0; n < 300; n++) begin
+      dump_args_t a;
+      a = default_args(n % NUM_SLOT, 8);
+      a.first = (n < NUM_SLOT);
+      a.epoch = 32'd40000 + 32'(n / NUM_SLOT);
+      burst.push_back(make_dump(a));
+    end
+    fork
+      send_burst(burst);
+      begin
+        int accepted;
+        int dropped;
+        int outstanding;
+        accepted = 0;
+        dropped = 0;
+        outstanding = 0;
+        // A drop pulses one cycle after its transfer, which needs a full queue, so the dumps
+        // still outstanding before that transfer must number at least the depth.
+        for (int k = 0; k < 302; k++) begin
+          @(posedge clk);
+          #1;
+          if (overflow) begin
+            if (outstanding < QUEUE_DEPTH) violations++;
+            dropped++;
+          end
+          outstanding = accepted - dropped - (commits.size() - base);
+          if (dump_take && dump.valid) accepted++;
+        end
+      end
+    join
+    wait_commits(base + 300 - (drops - drops_before), 300 * 100);
+    wait_idle(100);
+    $asserton;
+    if (drops == drops_before) fail("no overflow pulse for 300 dumps in 300 cycles");
+    if (violations != 0) fail("overflow pulse while the queue was not full");
+    if ((commits.size() - base) + (drops - drops_before) != 300) begin
+      fail($sformatf(
+           "%0d commits and %0d drops for 300 dumps", commits.size() - base, drops - drops_before));
+    end
+    $display(
+        "overflow: %0d of 300 back-to-back dumps dropped with a pulse each, the rest processed",
+        drops - drops_before);
+  endtask
+
+  // TEST: RESET IN TRAFFIC
+  task automatic test_reset_in_traffic();
+    dump_t burst[$];
+    for (int n = 0; n < 20; n++) begin
+      dump_args_t a;
+      a = default_args(n, 9);
+      burst.push_back(make_dump(a));
+    end
+    send_burst(burst);
+    wait_idle(150);
+    rst_n = 1'b0;
+    @(negedge clk);
+    if (commit.valid || reg_ready || lock_lost || overflow) fail("outputs active in reset");
+    @(negedge clk);
+    rst_n   = 1'b1;
+    commits = {};
+    wait_idle(2000);
+    if (commits.size() != 0) fail("dumps from before the reset were processed");
+    if (!init_done) fail("init_done low after reset");
+    $display("reset in traffic: queue emptied, state cleared");
+  endtask
+
+  initial begin
+    set_profiles();
+    do_reset();
+    test_init();
+    test_first_dump();
+    test_generations();
+    test_refused();
+    test_budget();
+    test_split_bit();
+    test_filter();
+    test_lock();
+    test_pull_in();
+    test_clone();
+    test_overflow();
+    test_reset_in_traffic();
+    if (errors == 0) $display("TEST PASSED: unit_loop");
+    else $display("TEST FAILED: unit_loop with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,670 @@
+// Fixed-schedule processing of one dump: discriminators, filters, lock detectors and the commit.
+module lmk_loop_core
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+  import lmk_loop_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input loop_cfg_t cfg_i,
+
+    // Queue
+    input  logic        queue_empty_i,
+    output logic        queue_pop_o,
+    input  loop_entry_t queue_entry_i,
+
+    // Clone event
+    input clone_event_t clone_i,
+
+    // State RAM port, shared with the window registers
+    output logic                     ram_req_o,
+    output logic                     ram_we_o,
+    output logic        [SLOT_W-1:0] ram_addr_o,
+    output loop_state_t              ram_wdata_o,
+    input  loop_state_t              ram_rdata_i,
+    output logic                     init_done_o,
+
+    // Commit
+    output rate_commit_t              commit_o,
+    input  logic                      commit_ready_i,
+    input  commit_rsp_t               commit_rsp_i,
+    output logic                      refused_o,       // pulse with the slot of the refused commit
+    output logic         [SLOT_W-1:0] refused_slot_o,
+
+    // Lock loss
+    output logic              lock_lost_o,
+    output logic [SLOT_W-1:0] lock_lost_slot_o
+);
+
+  `include "lmk_assert.svh"
+
+  localparam int unsigned LAST_CYCLE = 67;
+  localparam int unsigned TAP_E = 0;
+  localparam int unsigned TAP_P = 1;
+  localparam int unsigned TAP_L = 2;
+
+  typedef enum logic [1:0] {
+    JOB_CLEAR = 2'd0,
+    JOB_IDLE  = 2'd1,
+    JOB_DUMP  = 2'd2,
+    JOB_CLONE = 2'd3
+  } job_e;
+
+  job_e                          job_q;
+  logic        [JOB_CYCLE_W-1:0] cycle_q;
+  logic        [     SLOT_W-1:0] clear_slot_q;
+  logic                          clone_pending_q;
+  logic        [     SLOT_W-1:0] clone_source_q;
+  logic        [     SLOT_W-1:0] clone_target_q;
+  logic        [      GEN_W-1:0] clone_generation_q;
+  logic signed [           31:0] clone_offset_q;
+  loop_stage_e                   source_stage_q;
+  band_e                         source_band_q;
+  logic signed [    INTEG_W-1:0] source_freq_q;
+  logic signed [    INTEG_W-1:0] source_accel_q;
+  logic                          stall;
+  logic                          finish;
+
+  function automatic logic at(input logic [JOB_CYCLE_W-1:0] cycle, input int unsigned value);
+    return at_cycle(cycle, value);
+  endfunction
+
+  logic dump_job;
+
+  assign dump_job = job_q == JOB_DUMP;
+
+  // JOB CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q        <= JOB_CLEAR;
+      cycle_q      <= '0;
+      clear_slot_q <= '0;
+    end else begin
+      unique case (job_q)
+        JOB_CLEAR: begin
+          clear_slot_q <= clear_slot_q + 1'b1;
+          if (clear_slot_q == SLOT_W'(NUM_SLOT - 1)) begin
+            job_q <= JOB_IDLE;
+          end
+        end
+        JOB_IDLE: begin
+          cycle_q <= '0;
+          if (clone_pending_q) begin
+            job_q <= JOB_CLONE;
+          end else if (!queue_empty_i) begin
+            job_q   <= JOB_DUMP;
+            cycle_q <= JOB_CYCLE_W'(1);
+          end
+        end
+        JOB_DUMP: begin
+          if (finish) begin
+            job_q <= JOB_IDLE;
+          end else if (!stall) begin
+            cycle_q <= cycle_q + 1'b1;
+          end
+        end
+        default: begin
+          cycle_q <= cycle_q + 1'b1;
+          if (at(cycle_q, 2)) begin
+            job_q <= JOB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // The pop is cycle 0 of a dump job, taken in the idle cycle that starts it.
+  assign queue_pop_o = (job_q == JOB_IDLE) && !clone_pending_q && !queue_empty_i;
+  assign init_done_o = job_q != JOB_CLEAR;
+
+  // CLONE EVENT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clone_pending_q    <= 1'b0;
+      clone_source_q     <= '0;
+      clone_target_q     <= '0;
+      clone_generation_q <= '0;
+      clone_offset_q     <= '0;
+    end else begin
+      if (clone_i.valid) begin
+        clone_pending_q    <= 1'b1;
+        clone_source_q     <= clone_i.source;
+        clone_target_q     <= clone_i.target;
+        clone_generation_q <= clone_i.generation;
+        clone_offset_q     <= clone_i.freq_offset;
+      end else if ((job_q == JOB_CLONE) && at(cycle_q, 2)) begin
+        clone_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((job_q == JOB_CLONE) && at(cycle_q, 1)) begin
+      source_stage_q <= ram_rdata_i.stage;
+      source_band_q  <= ram_rdata_i.band;
+      source_freq_q  <= ram_rdata_i.freq;
+      source_accel_q <= ram_rdata_i.accel;
+    end
+  end
+
+  loop_state_t clone_state;
+
+  always_comb begin
+    logic signed [INTEG_W+1:0] offset;
+    logic signed [INTEG_W+1:0] sum;
+    offset = (INTEG_W + 2)'(clone_offset_q) <<< (16 + int'(source_band_q));
+    sum = (INTEG_W + 2)'(source_freq_q) + offset;
+    clone_state = '0;
+    clone_state.generation = clone_generation_q;
+    clone_state.band = source_band_q;
+    if (source_stage_q != STAGE_EMPTY) begin
+      clone_state.stage = STAGE_CLONED;
+      clone_state.freq  = saturate_integ(sum);
+      clone_state.accel = source_accel_q;
+    end
+  end
+
+
+  // DUMP AND STATE
+  loop_entry_t   entry_q;
+  loop_state_t   state_q;
+  loop_profile_t profile;
+
+  always_ff @(posedge clk_i) begin
+    if (dump_job && at(cycle_q, 1)) begin
+      entry_q <= queue_entry_i;
+    end
+    if (dump_job && at(cycle_q, 2)) begin
+      state_q <= ram_rdata_i;
+    end
+  end
+
+  assign profile = cfg_i.profile[entry_q.profile];
+
+  // CLASSIFICATION
+  logic accept_q;
+  logic init_q;
+  logic from_clone_q;
+  logic run_filters_q;
+  logic ambiguity_q;
+  logic measure_q;  // a DUMP without the invalid flag that updates the slot
+  logic commit_need_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dump_job && at(cycle_q, 3)) begin
+      logic [GEN_W-1:0] age;
+      logic             empty;
+      logic             init;
+      age   = entry_q.generation - state_q.generation;
+      empty = state_q.stage == STAGE_EMPTY;
+      init  = empty || (age != '0) || (state_q.stage == STAGE_CLONED);
+      accept_q <= empty || !age[GEN_W-1];
+      init_q <= init;
+      from_clone_q <= !empty && (age == '0) && (state_q.stage == STAGE_CLONED);
+      run_filters_q <= !init && (state_q.stage == STAGE_TRACK) && entry_q.rate_hw;
+      ambiguity_q   <= !init && (state_q.stage == STAGE_TRACK) && profile.ambiguity
+                       && (entry_q.int_len >= LEN_W'(4));
+      measure_q <= !entry_q.status && !entry_q.invalid;
+      commit_need_q <= !entry_q.status && !entry_q.invalid && entry_q.rate_hw;
+    end
+  end
+
+  // FRONT END
+  logic signed [        2:0][NORM_W-1:0] norm_i;
+  logic signed [        2:0][NORM_W-1:0] norm_q;
+  logic        [SHIFT_W-1:0]             prompt_shift;
+  logic                                  pair_zero;
+
+  lmk_loop_front u_front (
+      .clk_i          (clk_i),
+      .sums_i         (entry_q.total),
+      .part_i         (entry_q.partial),
+      .partial_valid_i(entry_q.partial_valid),
+      .norm_i_o       (norm_i),
+      .norm_q_o       (norm_q),
+      .prompt_shift_o (prompt_shift),
+      .pair_zero_o    (pair_zero)
+  );
+
+  // SHARED CORDIC AND MULTIPLIER
+  logic                          cordic_valid;
+  logic                          cordic_rotate;
+  logic signed [CORDIC_XY_W-1:0] cordic_x;
+  logic signed [CORDIC_XY_W-1:0] cordic_y;
+  logic signed [ CORDIC_Z_W-1:0] cordic_z;
+  logic                          cordic_valid_out;
+  logic signed [CORDIC_XY_W-1:0] cordic_x_out;
+  logic signed [CORDIC_XY_W-1:0] cordic_y_out;
+  logic signed [ CORDIC_Z_W-1:0] cordic_z_out;
+  logic                          mul_valid;
+  logic signed [      MUL_W-1:0] mul_a;
+  logic signed [      MUL_W-1:0] mul_b;
+  logic                          mul_valid_out;
+  logic signed [     PROD_W-1:0] product;
+
+  lmk_loop_cordic u_cordic (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (cordic_valid),
+      .rotate_i(cordic_rotate),
+      .x_i     (cordic_x),
+      .y_i     (cordic_y),
+      .z_i     (cordic_z),
+      .valid_o (cordic_valid_out),
+      .x_o     (cordic_x_out),
+      .y_o     (cordic_y_out),
+      .z_o     (cordic_z_out)
+  );
+
+  lmk_loop_mul u_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mul_valid),
+      .a_i    (mul_a),
+      .b_i    (mul_b),
+      .valid_o(mul_valid_out),
+      .p_o    (product)
+  );
+
+  // PIPELINE REGISTERS
+  logic signed [      MUL_W-1:0] cross_part_q;
+  logic signed [      MUL_W-1:0] cross_q;
+  logic signed [      MUL_W-1:0] dot_part_q;
+  logic signed [      MUL_W-1:0] dot_q;
+  logic signed [    ANGLE_W-1:0] angle_q;
+  logic signed [CORDIC_XY_W-1:0] mag_early_q;
+  logic signed [CORDIC_XY_W-1:0] mag_late_q;
+  logic signed [      AMB_W-1:0] amb_q;
+  logic signed [ PLL_DISC_W-1:0] pll_disc_q;
+  logic signed [ FLL_DISC_W-1:0] fll_disc_q;
+  logic signed [ CORDIC_Z_W-1:0] theta_q;
+  logic signed [ DLL_DISC_W-1:0] dll_disc_q;
+
+  // LOCK AND FILTER RESULTS
+  logic        [    POWER_W-1:0] power_i_avg;
+  logic        [    POWER_W-1:0] power_q_avg;
+  logic                          phase_lock;
+  logic                          power_lock;
+  logic signed [        LOG_W:0] log_ratio;
+  logic        [      CN0_W-1:0] cn0;
+  logic        [    TIMER_W-1:0] timer;
+  logic                          lost;
+  logic                          lost_event;
+  logic signed [     STEP_W-1:0] step_q;
+  logic signed [    INTEG_W-1:0] freq_out;
+  logic signed [    INTEG_W-1:0] accel_out;
+  logic signed [     FRAC_W-1:0] carr_out;
+  logic signed [       FRAC_W:0] delta;
+  logic        [     FRAC_W-1:0] code_out;
+
+  // OPERAND SELECTION
+  logic signed [      MUL_W-1:0] prev_i;
+  logic signed [      MUL_W-1:0] prev_q;
+  logic signed [      MUL_W-1:0] prompt_i;
+  logic signed [      MUL_W-1:0] prompt_q;
+
+  assign prev_i   = MUL_W'(state_q.prev_i);
+  assign prev_q   = MUL_W'(state_q.prev_q);
+  assign prompt_i = MUL_W'($signed(norm_i[TAP_P]));
+  assign prompt_q = MUL_W'($signed(norm_q[TAP_P]));
+
+  always_comb begin
+    mul_valid = dump_job;
+    mul_a = '0;
+    mul_b = '0;
+    unique case (cycle_q)
+      JOB_CYCLE_W'(5): begin
+        mul_a = prev_i;
+        mul_b = prompt_q;
+      end
+      JOB_CYCLE_W'(6): begin
+        mul_a = prev_q;
+        mul_b = prompt_i;
+      end
+      JOB_CYCLE_W'(7): begin
+        mul_a = prev_i;
+        mul_b = prompt_i;
+      end
+      JOB_CYCLE_W'(8): begin
+        mul_a = prev_q;
+        mul_b = prompt_q;
+      end
+      JOB_CYCLE_W'(9): begin
+        mul_a = prompt_i;
+        mul_b = prompt_i;
+      end
+      JOB_CYCLE_W'(10): begin
+        mul_a = prompt_q;
+        mul_b = prompt_q;
+      end
+      JOB_CYCLE_W'(22): begin
+        mul_a = MUL_W'(log_ratio);
+        mul_b = MUL_W'(DB_PER_LOG2);
+      end
+      JOB_CYCLE_W'(24): begin
+        mul_a = MUL_W'({1'b0, profile.pll_k[0]});
+        mul_b = MUL_W'(pll_disc_q);
+      end
+      JOB_CYCLE_W'(25): begin
+        mul_a = MUL_W'({1'b0, profile.pll_k[1]});
+        mul_b = MUL_W'(pll_disc_q);
+      end
+      JOB_CYCLE_W'(26): begin
+        mul_a = MUL_W'({1'b0, profile.pll_k[2]});
+        mul_b = MUL_W'(pll_disc_q);
+      end
+      JOB_CYCLE_W'(31): begin
+        mul_a = MUL_W'({1'b0, profile.fll_k[0]});
+        mul_b = MUL_W'(fll_disc_q);
+      end
+      JOB_CYCLE_W'(32): begin
+        mul_a = MUL_W'({1'b0, profile.fll_k[1]});
+        mul_b = MUL_W'(fll_disc_q);
+      end
+      JOB_CYCLE_W'(41): begin
+        mul_a = MUL_W'({1'b0, aid_ratio(entry_q.band, entry_q.fdma)});
+        mul_b = MUL_W'(delta);
+      end
+      JOB_CYCLE_W'(61): begin
+        mul_a = MUL_W'({1'b0, profile.dll_k});
+        mul_b = MUL_W'(dll_disc_q);
+      end
+      default: mul_valid = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    cordic_valid = dump_job;
+    cordic_rotate = 1'b0;
+    cordic_x = '0;
+    cordic_y = '0;
+    cordic_z = '0;
+    unique case (cycle_q)
+      JOB_CYCLE_W'(5): begin
+        cordic_x = CORDIC_XY_W'($signed(norm_i[TAP_P])) <<< 2;
+        cordic_y = CORDIC_XY_W'($signed(norm_q[TAP_P])) <<< 2;
+      end
+      JOB_CYCLE_W'(6): begin
+        cordic_x = CORDIC_XY_W'($signed(norm_i[TAP_E])) <<< 2;
+        cordic_y = CORDIC_XY_W'($signed(norm_q[TAP_E])) <<< 2;
+      end
+      JOB_CYCLE_W'(7): begin
+        cordic_x = CORDIC_XY_W'($signed(norm_i[TAP_L])) <<< 2;
+        cordic_y = CORDIC_XY_W'($signed(norm_q[TAP_L])) <<< 2;
+      end
+      JOB_CYCLE_W'(13): begin
+        cordic_x = CORDIC_XY_W'(dot_q >>> 14);
+        cordic_y = CORDIC_XY_W'(cross_q >>> 14);
+      end
+      JOB_CYCLE_W'(25): begin
+        cordic_x = mag_early_q >>> 2;
+        cordic_y = mag_late_q >>> 2;
+      end
+      JOB_CYCLE_W'(43): begin
+        cordic_rotate = 1'b1;
+        cordic_x = CORDIC_XY_W'(ROT_INPUT);
+        cordic_z = (theta_q <<< 1) - CORDIC_Z_W'(QUARTER);
+      end
+      default: cordic_valid = 1'b0;
+    endcase
+  end
+
+  // PROMPT PRODUCTS
+  always_ff @(posedge clk_i) begin
+    if (dump_job) begin
+      if (at(cycle_q, 9)) cross_part_q <= MUL_W'(product);
+      if (at(cycle_q, 10)) cross_q <= cross_part_q - MUL_W'(product);
+      if (at(cycle_q, 11)) dot_part_q <= MUL_W'(product);
+      if (at(cycle_q, 12)) dot_q <= dot_part_q + MUL_W'(product);
+    end
+  end
+
+  // LOCK DETECTORS AND C/N0
+  lmk_loop_lock u_lock (
+      .clk_i           (clk_i),
+      .active_i        (dump_job),
+      .cycle_i         (cycle_q),
+      .product_i       (product),
+      .prompt_shift_i  (prompt_shift),
+      .init_i          (init_q),
+      .int_len_i       (entry_q.int_len),
+      .power_i_i       (state_q.power_i),
+      .power_q_i       (state_q.power_q),
+      .timer_i         (state_q.timer),
+      .lost_i          (state_q.lost),
+      .lock_threshold_i(profile.lock_threshold),
+      .loss_time_i     (profile.loss_time),
+      .log_ratio_o     (log_ratio),
+      .power_i_o       (power_i_avg),
+      .power_q_o       (power_q_avg),
+      .phase_lock_o    (phase_lock),
+      .power_lock_o    (power_lock),
+      .cn0_o           (cn0),
+      .timer_o         (timer),
+      .lost_o          (lost),
+      .lost_event_o    (lost_event)
+  );
+
+  // DISCRIMINATORS
+  always_ff @(posedge clk_i) begin
+    if (dump_job) begin
+      if (at(cycle_q, 22)) angle_q <= ANGLE_W'(cordic_z_out);
+      if (at(cycle_q, 23)) begin
+        logic signed [ANGLE_W+2:0] diff;
+        logic signed [        3:0] count;
+        logic signed [  AMB_W+1:0] amb;
+        mag_early_q <= cordic_x_out;
+        diff = (ANGLE_W + 3)'(angle_q) - (ANGLE_W + 3)'(state_q.prev_angle)
+             + ((ANGLE_W + 3)'(state_q.step_before) <<< 4);
+        count = 4'((diff + (ANGLE_W + 3)'(QUARTER)) >>> 19);
+        amb = (AMB_W + 2)'(state_q.amb) - (AMB_W + 2)'(count);
+        if (!ambiguity_q) begin
+          amb = '0;
+        end else if (amb > (AMB_W + 2)'(31)) begin
+          amb = (AMB_W + 2)'(31);
+        end else if (amb < -(AMB_W + 2)'(32)) begin
+          amb = -(AMB_W + 2)'(32);
+        end
+        amb_q      <= AMB_W'(amb);
+        pll_disc_q <= (PLL_DISC_W'(amb) <<< 19) + PLL_DISC_W'(angle_q);
+      end
+      if (at(cycle_q, 24)) mag_late_q <= cordic_x_out;
+      if (at(cycle_q, 30)) begin
+        fll_disc_q <= FLL_DISC_W'(cordic_z_out) + (FLL_DISC_W'(state_q.step_before) <<< 4);
+      end
+      if (at(cycle_q, 42)) theta_q <= cordic_z_out;
+      if (at(cycle_q, 60)) dll_disc_q <= pair_zero ? '0 : -DLL_DISC_W'(cordic_y_out);
+    end
+  end
+
+  // FILTERS
+  lmk_loop_filter u_filter (
+      .clk_i        (clk_i),
+      .active_i     (dump_job),
+      .cycle_i      (cycle_q),
+      .product_i    (product),
+      .third_order_i(profile.pll_order == 2'd3),
+      .fll_i        (profile.fll),
+      .init_i       (init_q),
+      .from_clone_i (from_clone_q),
+      .run_i        (run_filters_q),
+      .band_i       (entry_q.band),
+      .carr_rate_i  (entry_q.carr_rate),
+      .code_rate_i  (entry_q.code_rate),
+      .freq_i       (state_q.freq),
+      .accel_i      (state_q.accel),
+      .carr_ref_i   (state_q.carr_ref),
+      .code_ref_i   (state_q.code_ref),
+      .step_o       (step_q),
+      .freq_o       (freq_out),
+      .accel_o      (accel_out),
+      .carr_rate_o  (carr_out),
+      .delta_o      (delta),
+      .code_rate_o  (code_out)
+  );
+
+  // NEXT STATE
+  logic signed [STEP_W-1:0] step_commit;
+  loop_state_t              next_state;
+  logic                     write_state;
+
+  always_comb begin
+    if (init_q) begin
+      step_commit = STEP_W'(angle_q >>> 4);
+    end else if (run_filters_q) begin
+      step_commit = step_q;
+    end else begin
+      step_commit = '0;
+    end
+  end
+
+  always_comb begin
+    next_state  = state_q;
+    write_state = accept_q;
+    if (entry_q.status) begin
+      next_state = '0;
+      next_state.generation = entry_q.generation;
+    end else if (entry_q.invalid) begin
+      write_state = accept_q && !init_q;
+      next_state.stage = STAGE_PRIME;
+    end else begin
+      next_state.stage = init_q ? STAGE_PRIME : STAGE_TRACK;
+      next_state.generation = entry_q.generation;
+      next_state.band = entry_q.band;
+      next_state.freq = freq_out;
+      next_state.accel = accel_out;
+      next_state.code_ref = init_q ? entry_q.code_rate : state_q.code_ref;
+      next_state.carr_ref = init_q ? entry_q.carr_rate : state_q.carr_ref;
+      next_state.prev_i = norm_i[TAP_P];
+      next_state.prev_q = norm_q[TAP_P];
+      next_state.prev_angle = angle_q;
+      next_state.amb = init_q ? '0 : amb_q;
+      next_state.step_last = entry_q.rate_hw ? step_commit : '0;
+      next_state.step_before = init_q ? '0 : state_q.step_last;
+      next_state.power_i = power_i_avg;
+      next_state.power_q = power_q_avg;
+      next_state.phase_lock = init_q ? 1'b0 : phase_lock;
+      next_state.power_lock = init_q ? 1'b0 : power_lock;
+      next_state.lost = init_q ? 1'b0 : lost;
+      next_state.timer = init_q ? '0 : timer;
+      next_state.cn0 = cn0;
+      next_state.pll_disc = init_q ? PLL_DISC_W'(angle_q) : pll_disc_q;
+      next_state.fll_disc = init_q ? '0 : fll_disc_q;
+      next_state.dll_disc = dll_disc_q;
+    end
+  end
+
+  // COMMIT
+  rate_commit_t              commit_q;
+  logic                      waiting_q;
+  logic         [SLOT_W-1:0] commit_slot_q;
+  logic                      last;
+  logic                      offer;
+
+  assign last   = dump_job && at(cycle_q, LAST_CYCLE);
+  assign stall  = last && accept_q && commit_need_q && (commit_q.valid || waiting_q);
+  assign finish = last && !stall;
+  assign offer  = finish && accept_q && commit_need_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q      <= '0;
+      waiting_q     <= 1'b0;
+      commit_slot_q <= '0;
+    end else begin
+      if (offer) begin
+        commit_q.valid            <= 1'b1;
+        commit_q.slot             <= entry_q.slot;
+        commit_q.generation       <= entry_q.generation;
+        commit_q.rate_a.carr_rate <= carr_out;
+        commit_q.rate_a.code_rate <= code_out;
+        commit_q.rate_b.target    <= entry_q.epoch + EPOCH_W'(entry_q.next_len);
+        commit_q.rate_b.carr_step <= step_commit;
+        commit_q.rate_b.code_step <= '0;
+        commit_slot_q             <= entry_q.slot;
+      end else if (commit_q.valid && commit_ready_i) begin
+        commit_q.valid <= 1'b0;
+      end
+      if (commit_q.valid && commit_ready_i && !commit_rsp_i.valid) begin
+        waiting_q <= 1'b1;
+      end else if (commit_rsp_i.valid) begin
+        waiting_q <= 1'b0;
+      end
+    end
+  end
+
+  assign commit_o = commit_q;
+  assign refused_o = commit_rsp_i.valid && commit_rsp_i.refused;
+  assign refused_slot_o = commit_slot_q;
+  assign lock_lost_o = finish && accept_q && write_state && measure_q && !init_q && lost_event;
+  assign lock_lost_slot_o = entry_q.slot;
+
+  // STATE RAM PORT
+  always_comb begin
+    ram_req_o = 1'b0;
+    ram_we_o = 1'b0;
+    ram_addr_o = '0;
+    ram_wdata_o = '0;
+    unique case (job_q)
+      JOB_CLEAR: begin
+        ram_req_o  = 1'b1;
+        ram_we_o   = 1'b1;
+        ram_addr_o = clear_slot_q;
+      end
+      JOB_DUMP: begin
+        if (at(cycle_q, 1)) begin
+          ram_req_o  = 1'b1;
+          ram_addr_o = queue_entry_i.slot;
+        end else if (finish && write_state) begin
+          ram_req_o = 1'b1;
+          ram_we_o = 1'b1;
+          ram_addr_o = entry_q.slot;
+          ram_wdata_o = next_state;
+        end
+      end
+      JOB_CLONE: begin
+        if (at(cycle_q, 0)) begin
+          ram_req_o  = 1'b1;
+          ram_addr_o = clone_source_q;
+        end else if (at(cycle_q, 2)) begin
+          ram_req_o = 1'b1;
+          ram_we_o = 1'b1;
+          ram_addr_o = clone_target_q;
+          ram_wdata_o = clone_state;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ASSERTIONS
+  logic [8:0] job_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_cycles_q <= '0;
+    end else if (!dump_job) begin
+      job_cycles_q <= '0;
+    end else if (job_cycles_q != '1) begin
+      job_cycles_q <= job_cycles_q + 1'b1;
+    end
+  end
+
+  `LMK_ASSERT_HANDSHAKE(CommitHandshake, commit_o.valid, commit_ready_i, commit_o, clk_i, rst_ni)
+  `LMK_ASSERT(CommitOneOutstanding, offer |-> !commit_q.valid && !waiting_q, clk_i, rst_ni)
+  `LMK_ASSERT(ResponseExpected,
+              commit_rsp_i.valid |-> waiting_q || (commit_q.valid && commit_ready_i), clk_i, rst_ni)
+  `LMK_ASSERT(DumpWithinBudget, job_cycles_q < 9'(LOOP_BUDGET), clk_i, rst_ni)
+  `LMK_ASSERT(CloneNotOverrun, clone_i.valid |-> !clone_pending_q, clk_i, rst_ni)
+  `LMK_ASSERT(CordicResultOnSchedule, dump_job && (at(cycle_q, 22) || at(cycle_q, 30) || at(
+                                      cycle_q, 42) || at(cycle_q, 60)) |-> cordic_valid_out, clk_i,
+              rst_ni)
+  `LMK_ASSERT(ProductOnSchedule,
+              dump_job && (at(cycle_q, 28) || at(cycle_q, 65)) |-> mul_valid_out, clk_i, rst_ni)
+  `LMK_ASSERT(DllOutputInRange, dump_job && at(cycle_q, 60
+                                ) |-> (cordic_y_out < 20'sd33000) && (cordic_y_out > -20'sd33000),
+              clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(CommitValidKnown, commit_o.valid, clk_i, rst_ni)
+
+endmodule

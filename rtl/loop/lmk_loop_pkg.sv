@@ -1,0 +1,190 @@
+// Types, widths and constant tables of the tracking loops.
+package lmk_loop_pkg;
+
+  import lmk_pkg::*;
+
+  // QUEUE
+  localparam int unsigned QUEUE_DEPTH = 256;
+  localparam int unsigned QUEUE_ADDR_W = 8;
+
+  // Cycles per dump allowed by the budget
+  localparam int unsigned LOOP_BUDGET = 400;
+
+  // Cycle counter of the dump schedule
+  localparam int unsigned JOB_CYCLE_W = 7;
+
+  // WIDTHS
+  localparam int unsigned COMB_W = 28;  // combined correlator value
+  localparam int unsigned MAG_W = COMB_W;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned NORM_W = 16;  // normalized component
+  localparam int unsigned CORDIC_ITER = 16;
+  localparam int unsigned CORDIC_XY_W = 20;
+  localparam int unsigned CORDIC_Z_W = 22;
+  localparam int unsigned CORDIC_LAT = CORDIC_ITER + 1;
+  localparam int unsigned MUL_W = 34;
+  localparam int unsigned PROD_W = 2 * MUL_W;
+  localparam int unsigned MUL_LAT = 4;
+  localparam int unsigned INTEG_W = 50;  // F and A integrators
+  localparam int unsigned ANGLE_W = 20;  // two-quadrant angle, 2^-20 cycle
+  localparam int unsigned AMB_W = 6;
+  localparam int unsigned PLL_DISC_W = 26;
+  localparam int unsigned FLL_DISC_W = 22;
+  localparam int unsigned DLL_DISC_W = 17;
+  localparam int unsigned POWER_W = 57;
+  localparam int unsigned LOG_W = 16;
+  localparam int unsigned TIMER_W = 16;
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned REFUSED_W = 8;
+
+  localparam int unsigned QUARTER = 1 << 18;  // a quarter cycle in 2^-20 units
+  localparam int unsigned ROT_INPUT = 19898;  // 2^15 over the CORDIC gain
+  localparam int unsigned DB_PER_LOG2 = 3083;  // 10 log10(2) in 2^-10
+
+  typedef enum logic [1:0] {
+    STAGE_EMPTY  = 2'd0,
+    STAGE_CLONED = 2'd1,
+    STAGE_PRIME  = 2'd2,
+    STAGE_TRACK  = 2'd3
+  } loop_stage_e;
+
+  // QUEUE ENTRY
+  typedef struct packed {
+    logic                     status;         // kind STATUS
+    logic [SLOT_W-1:0]        slot;
+    logic [GEN_W-1:0]         generation;
+    band_e                    band;
+    logic [EPOCH_W-1:0]       epoch;
+    logic [LEN_W-1:0]         int_len;        // integration that ended
+    logic [PROFILE_W-1:0]     profile;
+    logic                     partial_valid;
+    logic                     invalid;
+    logic [FRAC_W-1:0]        carr_rate;
+    logic [FRAC_W-1:0]        code_rate;
+    logic                     rate_hw;
+    logic signed [FDMA_W-1:0] fdma;
+    logic [LEN_W-1:0]         next_len;       // integration that starts on the epoch
+    epl_t                     total;
+    epl_t                     partial;
+  } loop_entry_t;
+
+  // PER-SLOT STATE
+  typedef struct packed {
+    loop_stage_e                  stage;
+    logic [GEN_W-1:0]             generation;
+    band_e                        band;
+    logic signed [INTEG_W-1:0]    freq;         // F, 2^-48 cycle per 100 ns
+    logic signed [INTEG_W-1:0]    accel;        // A, per integration
+    logic [FRAC_W-1:0]            code_ref;     // C0
+    logic signed [FRAC_W-1:0]     carr_ref;     // R0
+    logic signed [NORM_W-1:0]     prev_i;
+    logic signed [NORM_W-1:0]     prev_q;
+    logic signed [ANGLE_W-1:0]    prev_angle;
+    logic signed [AMB_W-1:0]      amb;
+    logic signed [STEP_W-1:0]     step_last;    // S1
+    logic signed [STEP_W-1:0]     step_before;  // S2
+    logic [POWER_W-1:0]           power_i;
+    logic [POWER_W-1:0]           power_q;
+    logic                         phase_lock;
+    logic                         power_lock;
+    logic                         lost;
+    logic [TIMER_W-1:0]           timer;
+    logic [CN0_W-1:0]             cn0;
+    logic signed [PLL_DISC_W-1:0] pll_disc;
+    logic signed [FLL_DISC_W-1:0] fll_disc;
+    logic signed [DLL_DISC_W-1:0] dll_disc;
+  } loop_state_t;
+
+  function automatic logic at_cycle(input logic [JOB_CYCLE_W-1:0] cycle, input int unsigned value);
+    return 32'(cycle) == value;
+  endfunction
+
+  function automatic logic signed [INTEG_W-1:0] saturate_integ(
+      input logic signed [INTEG_W+1:0] value);
+    logic signed [INTEG_W+1:0] top;
+    logic signed [INTEG_W+1:0] bottom;
+    top = (INTEG_W + 2)'({1'b0, {(INTEG_W - 1) {1'b1}}});
+    bottom = -top - 1;
+    if (value > top) begin
+      return INTEG_W'(top);
+    end else if (value < bottom) begin
+      return INTEG_W'(bottom);
+    end
+    return INTEG_W'(value);
+  endfunction
+
+  // CORDIC ANGLE TABLE, round(2^20 atan(2^-i) / 2 pi)
+  function automatic logic [CORDIC_Z_W-1:0] cordic_atan(input int unsigned i);
+    case (i)
+      0: return 22'd131072;
+      1: return 22'd77376;
+      2: return 22'd40884;
+      3: return 22'd20753;
+      4: return 22'd10417;
+      5: return 22'd5213;
+      6: return 22'd2607;
+      7: return 22'd1304;
+      8: return 22'd652;
+      9: return 22'd326;
+      10: return 22'd163;
+      11: return 22'd81;
+      12: return 22'd41;
+      13: return 22'd20;
+      14: return 22'd10;
+      default: return 22'd5;
+    endcase
+  endfunction
+
+  // CODE-TO-CARRIER RATIO x 2^40
+  function automatic logic [29:0] aid_ratio(input band_e band,
+                                            input logic signed [FDMA_W-1:0] fdma);
+    if (band == BAND_GPS) begin
+      return 30'd713968589;
+    end
+    case (fdma)
+      -4'sd7:  return 30'd351582270;
+      -4'sd6:  return 30'd351458561;
+      -4'sd5:  return 30'd351334938;
+      -4'sd4:  return 30'd351211403;
+      -4'sd3:  return 30'd351087954;
+      -4'sd2:  return 30'd350964592;
+      -4'sd1:  return 30'd350841317;
+      4'sd0:   return 30'd350718128;
+      4'sd1:   return 30'd350595026;
+      4'sd2:   return 30'd350472010;
+      4'sd3:   return 30'd350349081;
+      4'sd4:   return 30'd350226238;
+      4'sd5:   return 30'd350103480;
+      4'sd6:   return 30'd349980809;
+      default: return 30'd351706067;  // k = -8, outside the band plan
+    endcase
+  endfunction
+
+  // round(256 log2(1000 / len))
+  function automatic logic [LOG_W-1:0] log_len(input logic [LEN_W-1:0] len);
+    case (len)
+      5'd1: return 16'd2551;
+      5'd2: return 16'd2295;
+      5'd3: return 16'd2145;
+      5'd4: return 16'd2039;
+      5'd5: return 16'd1957;
+      5'd6: return 16'd1889;
+      5'd7: return 16'd1833;
+      5'd8: return 16'd1783;
+      5'd9: return 16'd1740;
+      5'd10: return 16'd1701;
+      5'd11: return 16'd1666;
+      5'd12: return 16'd1633;
+      5'd13: return 16'd1604;
+      5'd14: return 16'd1577;
+      5'd15: return 16'd1551;
+      5'd16: return 16'd1527;
+      5'd17: return 16'd1505;
+      5'd18: return 16'd1484;
+      5'd19: return 16'd1464;
+      5'd20: return 16'd1445;
+      default: return 16'd2551;
+    endcase
+  endfunction
+
+endpackage
