@@ -32,6 +32,17 @@ double_error_o         out    at least one slot was faulted by a double-bit erro
 late_o                 out    at least one late update was reported (pulse)
 slot_stop_o            out    a slot stopped on a missed start or a lost resync (pulse)
 slot_running_o[48]     out    slots in the running state
+rate_commit_i          in     rate commit of the loops, valid held until ready
+rate_commit_ready_o    out    the rate commit is taken in this cycle
+rate_commit_rsp_o      out    one-cycle pulse per rate commit taken, refused flag
+mode_commit_i          in     mode commit of bit synchronization, valid held until ready
+mode_commit_ready_o    out    the mode commit is taken in this cycle
+mode_commit_rsp_o      out    one-cycle pulse per mode commit taken, refused flag
+commit_refused_o       out    a hardware commit was refused (one-cycle pulse)
+clone_i                in     clone request with a one-cycle start
+clone_status_o         out    busy, done, aborted and rejected
+clone_event_o          out    the target's words are written (one-cycle pulse)
+clone_end_o            out    the clone ended done, aborted or rejected (one-cycle pulse)
 =====================  =====  ==================================================================
 
 Reset and initialization
@@ -182,7 +193,7 @@ Host slot port
 --------------
 
 The port takes one request at a time.
-slot_req_ready_o is high while the port is free and init_done_o is high, and the request is taken on the cycle where valid and ready are both high.
+slot_req_ready_o is high while the port is free, init_done_o is high and no other requester has the turn (see "Hardware commits"), and the request is taken on the cycle where valid and ready are both high.
 The response is a one-cycle pulse at least four cycles later.
 Its latency varies with the bank schedule, and it carries error for a refused or invalid request.
 A slot number of 48 or more answers error with no effect.
@@ -214,6 +225,59 @@ DISABLE
 COMMIT_RATE, COMMIT_MODE
   Refused (error and refused flag) if the slot is neither armed nor running, if the channel is pending, or if the channel's owner flop (rate_hw or mode_hw, taken at arm) is set.
   Otherwise RATE_A and RATE_B (or MODE) are written from the staging fields of the request, and the request number toggles with the response.
+
+Hardware commits
+----------------
+
+The loops commit the rate channel and bit synchronization the mode channel of the slots they own.
+The two commit ports and the host slot port are served by the same request sequencer, one request at a time.
+When more than one waits, the sequencer takes them in turn (host, rate, mode, clone, then host again), and the order is not part of the specification.
+A port's ready is high while the sequencer is free and no requester ahead of it in the turn waits, so a commit is taken in the cycle where its valid and ready are both high, and ready may fall while a port waits.
+A commit is refused when any of these holds in the cycle after the one in which it is taken:
+
+* the slot number is 48 or more,
+* the generation in the commit differs from the slot's generation,
+* the slot is neither armed nor running,
+* the channel is pending,
+* the channel is not hardware-owned (rate_hw or mode_hw, taken at arm, is clear).
+
+An accepted rate commit writes RATE_A and RATE_B, and a mode commit writes MODE, like a host commit.
+Every commit taken is answered by one response pulse on its own port, with refused set for a refused one.
+An accepted commit toggles the request number on the edge that raises the response, so the copy at the end of round cycle 189 includes it when its response is high on cycle 189 or earlier.
+A refused commit writes nothing, sets the slot's refused flag on the edge that raises the response (unless the slot number is 48 or more) and raises commit_refused_o in the same cycle as the response.
+The response of an accepted commit comes at least four cycles after it is taken, and a refused one exactly four cycles after.
+
+Clone
+-----
+
+The clone follows the rules of the tracking path section.
+It uses the request sequencer as a fourth requester, after the mode port in the turn, for one read of the source's PARAM word and one sequence of eight plain writes into the target, and it watches the source's stores.
+
+Let t be the cycle in which clone_i.start is high.
+A start while BUSY is high is ignored.
+Otherwise the request is latched on the edge that ends cycle t, BUSY rises, and DONE, ABORTED and REJECTED clear.
+The request checks use the slot states of cycle t + 1.
+A rejected clone ends on the edge that ends cycle t + 1.
+If the source is not running in cycle t + 1 the clone is aborted on the edge that ends it.
+Otherwise, with c the first cycle from t + 2 on in which the source is not running, the clone is aborted on the edge that ends cycle c + 1, unless a store of the source accepted before cycle c is captured.
+
+The capture takes the first store of the source accepted from cycle t + 2 on with write set and none of stopped, start_missed or resync_lost, which is not postponed under the tracking path rule.
+The code length for the postponement comes from the band that the lifecycle took from PARAM when the source was armed or cloned.
+The design decides on a store two cycles after accepting it, and a clone whose store is captured is unaffected by the source stopping afterwards.
+The source's PARAM word is read through the sequencer while the clone waits, and if that read finds an uncorrectable word the source is faulted and the clone ends aborted on the edge that raises the read's response.
+
+The target's eight words are then written in order PARAM, CARR, RATES, CODE, CTRL, RATE_A, RATE_B, MODE.
+From the request until the clone ends the target is reserved, and a host ARM of it is refused.
+A host WRITE of the target's words meanwhile may land before or after the clone's write of the same word.
+On the edge that raises the response of the last write the target is armed and the clone ends done.
+If the target is not idle, or is faulted with its fault record not yet written, on that cycle, it is not armed and the clone ends rejected instead, with the words already written.
+
+A clone ends on one edge.
+On that edge BUSY clears and exactly one of DONE, ABORTED and REJECTED rises, and clone_end_o is high for the following cycle.
+The three flags hold until the next start.
+For a done clone clone_event_o is high in the same cycle as clone_end_o, with the source, the target, the target's new generation and the frequency offset.
+It is therefore high in the first cycle in which the target's status shows it armed, which is before the target's first load and at least one code epoch before its first dump.
+When the source's phase comes late in the round the target's first load can follow the event by less than a round, because the target starts one block after the captured state.
 
 Scrubber
 --------
@@ -258,13 +322,18 @@ The following properties are written as concurrent assertions for simulation and
 * No correction write-back by a read or scrub reaches a state word of a held slot (formal).
 * Initialization writes one address per cycle and ends after 32 cycles.
 * A fault report is pending only on a faulted slot (formal), and an applied or late event only arrives for a pending channel.
-* Commits reach the lifecycle only for an armed or running slot, a free channel and a host-owned channel.
+* Commits reach the lifecycle only for an armed or running slot and a free channel, host commits only for a host-owned channel and hardware commits only for a hardware-owned channel of the current generation.
+* Each port's valid is held until its ready, and every commit taken is answered once on its own port.
+* A clone arms its target only from rest, and a clone event comes only with a done clone.
 
 Verification
 ------------
 
 The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles, later moves it into the round so that every round starts late, and adds pulses within single rounds.
-It plays the twelve engines with a model that answers every load with a store, and drives host requests.
+It plays the twelve engines with a model that answers every load with a store, and drives host requests, both hardware commit ports and clone requests.
 It checks every cycle of time_o, every load (timing, slot, lifecycle fields, copy bits and all eight words), every response and the status of all slots against its own model written from this section, and it checks the counters and the whole memory image at the end of each test.
 Errors are planted in the bank flops through hierarchical references.
 The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, host half writes to idle slots competing with a scrubber at a short interval, load write-backs and store drains in the same banks, shifted rounds with no overrun, and one or two overruns in a round, including a pulse on cycle 255 while another waits.
+For hardware commits they cover each refusal on both ports (generation, idle slot, pending channel, host-owned channel) and a slot number past 47 on the rate port, a host commit into an owned channel, the host and both ports requesting in the same cycle, and rate commits answered on round cycles 189 and 190 beside competing requests.
+For the clone they cover every rejection, an idle source, capture at the next write-back, postponement by a pending epoch and by an advance that reaches the epoch exactly, a one-chip borrow and carry with the ms-in-bit wrapping, a source with behind set, a clone of a cloned GPS slot, the reserved target, a start while busy, a target with its fault record due, a source disabled or faulted before the capture, and the event's fields and timing.
+One case of the abort rule is not produced by the testbench: a source faulted, on the edge that accepts its store, by a read that began just before the store. The clone must then still capture that store, and nothing checks that it does.

@@ -51,7 +51,7 @@ Clone
 -----
 
 The register block passes the clone registers to the scheduler as ``clone_req_t``, with a one-cycle ``start``, and shows ``clone_status_t`` in CLONE_STATUS.
-When the scheduler writes the target's words it pulses ``clone_event_t`` to the loops, at least one round before the target's first load.
+When the scheduler has written the target's words it pulses ``clone_event_t`` to the loops, before the target's first load and at least one code epoch before its first dump (the scheduler section gives the cycle).
 The loops copy the source's frequency and frequency-rate integrators to the target and add ``freq_offset`` to the frequency integrator.
 The engine's ``store_o.pending`` bit tells the scheduler that the written-back code word holds an epoch that the next block raises, so the capture treats that write-back like one whose advance crosses an epoch.
 

@@ -1,4 +1,4 @@
-// Slot scheduler: round timing, SECDED context banks, slot lifecycle, host slot port and scrubber.
+// Slot scheduler: round timing, SECDED context banks, slot lifecycle, request ports, clone and scrubber.
 module lmk_sched
   import lmk_pkg::*;
   import lmk_ctx_pkg::*;
@@ -25,7 +25,18 @@ module lmk_sched
     output logic                           double_error_o,
     output logic                           late_o,
     output logic                           slot_stop_o,
-    output logic          [  NUM_SLOT-1:0] slot_running_o
+    output logic          [  NUM_SLOT-1:0] slot_running_o,
+    input  rate_commit_t                   rate_commit_i,
+    output logic                           rate_commit_ready_o,
+    output commit_rsp_t                    rate_commit_rsp_o,
+    input  mode_commit_t                   mode_commit_i,
+    output logic                           mode_commit_ready_o,
+    output commit_rsp_t                    mode_commit_rsp_o,
+    output logic                           commit_refused_o,
+    input  clone_req_t                     clone_i,
+    output clone_status_t                  clone_status_o,
+    output clone_event_t                   clone_event_o,
+    output logic                           clone_end_o
 );
 
   `include "lmk_assert.svh"
@@ -34,28 +45,33 @@ module lmk_sched
   localparam int unsigned ENGINE_COUNT_W = $clog2(NUM_ENGINE + 1);
   localparam int unsigned LATE_COUNT_W = $clog2(2 * NUM_ENGINE + 1);
 
-  bank_ctl_t                   bank_ctl;
-  logic                        copy;
-  slot_life_t [  NUM_SLOT-1:0] life;
-  bank_err_t  [NUM_ENGINE-1:0] bank_err;
-  agent_rsp_t [NUM_ENGINE-1:0] bank_rsp;
-  host_life_t                  host_life;
+  bank_ctl_t                       bank_ctl;
+  logic                            copy;
+  slot_life_t     [  NUM_SLOT-1:0] life;
+  bank_err_t      [NUM_ENGINE-1:0] bank_err;
+  agent_rsp_t     [NUM_ENGINE-1:0] bank_rsp;
+  host_life_t                      host_life;
+  clone_seq_req_t                  clone_seq_req;
+  logic                            clone_seq_ready;
+  clone_seq_rsp_t                  clone_seq_rsp;
+  ctx_t                            clone_words;
+  clone_reserve_t                  clone_reserve;
 
-  logic       [  NUM_SLOT-1:0] slot_fault;
-  logic       [  NUM_SLOT-1:0] slot_rate_late;
-  logic       [  NUM_SLOT-1:0] slot_mode_late;
-  logic       [  NUM_SLOT-1:0] slot_stop;
+  logic           [  NUM_SLOT-1:0] slot_fault;
+  logic           [  NUM_SLOT-1:0] slot_rate_late;
+  logic           [  NUM_SLOT-1:0] slot_mode_late;
+  logic           [  NUM_SLOT-1:0] slot_stop;
 
-  agent_req_t                  host_req;
-  agent_req_t                  scrub_req;
-  agent_req_t                  agent_req;
-  agent_rsp_t                  agent_rsp;
-  agent_rsp_t                  host_rsp;
-  logic                        scrub_done;
-  logic                        agent_busy_q;
-  logic                        agent_scrub_q;  // scrubber owns the access in progress
-  logic                        agent_last_scrub_q;
-  logic                        agent_scrub;
+  agent_req_t                      host_req;
+  agent_req_t                      scrub_req;
+  agent_req_t                      agent_req;
+  agent_rsp_t                      agent_rsp;
+  agent_rsp_t                      host_rsp;
+  logic                            scrub_done;
+  logic                            agent_busy_q;
+  logic                            agent_scrub_q;  // scrubber owns the access in progress
+  logic                            agent_last_scrub_q;
+  logic                            agent_scrub;
 
   // ROUND TIMING
   lmk_sched_seq u_seq (
@@ -114,20 +130,49 @@ module lmk_sched
       .stop_o       (slot_stop)
   );
 
-  // HOST PORT
+  // REQUEST PORTS
   lmk_sched_host u_host (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .init_done_i     (init_done_o),
-      .slot_req_i      (slot_req_i),
-      .slot_req_ready_o(slot_req_ready_o),
-      .slot_rsp_o      (slot_rsp_o),
-      .life_i          (life),
-      .gps_newest_i    (gps_newest_i),
-      .glo_newest_i    (glo_newest_i),
-      .agent_req_o     (host_req),
-      .agent_rsp_i     (host_rsp),
-      .life_o          (host_life)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_o),
+      .slot_req_i         (slot_req_i),
+      .slot_req_ready_o   (slot_req_ready_o),
+      .slot_rsp_o         (slot_rsp_o),
+      .life_i             (life),
+      .gps_newest_i       (gps_newest_i),
+      .glo_newest_i       (glo_newest_i),
+      .rate_commit_i      (rate_commit_i),
+      .rate_commit_ready_o(rate_commit_ready_o),
+      .rate_commit_rsp_o  (rate_commit_rsp_o),
+      .mode_commit_i      (mode_commit_i),
+      .mode_commit_ready_o(mode_commit_ready_o),
+      .mode_commit_rsp_o  (mode_commit_rsp_o),
+      .commit_refused_o   (commit_refused_o),
+      .clone_req_i        (clone_seq_req),
+      .clone_ready_o      (clone_seq_ready),
+      .clone_rsp_o        (clone_seq_rsp),
+      .clone_words_i      (clone_words),
+      .clone_reserve_i    (clone_reserve),
+      .agent_req_o        (host_req),
+      .agent_rsp_i        (host_rsp),
+      .life_o             (host_life)
+  );
+
+  // CLONE
+  lmk_sched_clone u_clone (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clone_i    (clone_i),
+      .store_i    (store_i),
+      .life_i     (life),
+      .seq_req_o  (clone_seq_req),
+      .seq_ready_i(clone_seq_ready),
+      .seq_rsp_i  (clone_seq_rsp),
+      .words_o    (clone_words),
+      .reserve_o  (clone_reserve),
+      .status_o   (clone_status_o),
+      .event_o    (clone_event_o),
+      .end_o      (clone_end_o)
   );
 
   // SCRUBBER
@@ -262,6 +307,16 @@ module lmk_sched
   `LMK_ASSERT_KNOWN(a_rsp_valid_known, slot_rsp_o.valid, clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_slot_req_hold, slot_req_i.valid, slot_req_ready_o, slot_req_i, clk_i,
                         rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_rate_commit_hold, rate_commit_i.valid, rate_commit_ready_o,
+                        rate_commit_i, clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_mode_commit_hold, mode_commit_i.valid, mode_commit_ready_o,
+                        mode_commit_i, clk_i, rst_ni)
+  `LMK_ASSERT(
+      a_refused_with_rsp,
+      commit_refused_o |-> ((rate_commit_rsp_o.valid && rate_commit_rsp_o.refused) || (mode_commit_rsp_o.valid && mode_commit_rsp_o.refused)),
+      clk_i, rst_ni)
+  `LMK_ASSERT(a_one_rsp, $onehot0({slot_rsp_o.valid, rate_commit_rsp_o.valid,
+                                   mode_commit_rsp_o.valid}), clk_i, rst_ni)
   `LMK_ASSERT(a_host_done_owned, host_rsp.done |-> $past(agent_req.valid && !agent_scrub), clk_i,
               rst_ni)
   `LMK_ASSERT(a_scrub_done_owned, scrub_done |-> $past(agent_req.valid && agent_scrub), clk_i,

@@ -1,25 +1,37 @@
-// Host slot port: reads, writes, arm, disable and shadow commits, one request at a time.
+// Request sequencer: host slot requests, hardware commits and clone accesses, one at a time.
 module lmk_sched_host
   import lmk_pkg::*;
   import lmk_ctx_pkg::*;
   import lmk_cfg_pkg::*;
   import lmk_sched_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      init_done_i,
-    input  slot_req_t                 slot_req_i,
-    output logic                      slot_req_ready_o,
-    output slot_rsp_t                 slot_rsp_o,
-    input  slot_life_t [NUM_SLOT-1:0] life_i,
-    input  logic       [ BLOCK_W-1:0] gps_newest_i,
-    input  logic       [ BLOCK_W-1:0] glo_newest_i,
-    output agent_req_t                agent_req_o,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          init_done_i,
+    input  slot_req_t                     slot_req_i,
+    output logic                          slot_req_ready_o,
+    output slot_rsp_t                     slot_rsp_o,
+    input  slot_life_t     [NUM_SLOT-1:0] life_i,
+    input  logic           [ BLOCK_W-1:0] gps_newest_i,
+    input  logic           [ BLOCK_W-1:0] glo_newest_i,
+    input  rate_commit_t                  rate_commit_i,
+    output logic                          rate_commit_ready_o,
+    output commit_rsp_t                   rate_commit_rsp_o,
+    input  mode_commit_t                  mode_commit_i,
+    output logic                          mode_commit_ready_o,
+    output commit_rsp_t                   mode_commit_rsp_o,
+    output logic                          commit_refused_o,
+    input  clone_seq_req_t                clone_req_i,
+    output logic                          clone_ready_o,
+    output clone_seq_rsp_t                clone_rsp_o,
+    input  ctx_t                          clone_words_i,
+    input  clone_reserve_t                clone_reserve_i,
+    output agent_req_t                    agent_req_o,
     // The host has no use for the corrected and skipped flags
     // verilator lint_off UNUSEDSIGNAL
-    input  agent_rsp_t                agent_rsp_i,
+    input  agent_rsp_t                    agent_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output host_life_t                life_o
+    output host_life_t                    life_o
 );
 
   `include "lmk_assert.svh"
@@ -38,6 +50,17 @@ module lmk_sched_host
 
   host_state_e                  state_q;
   host_state_e                  state_d;
+  seq_owner_e                   owner_q;
+  seq_owner_e                   last_owner_q;  // served last, lowest priority in the next turn
+  logic        [     GEN_W-1:0] generation_q;  // generation named by a hardware commit
+  logic                         clone_write_q;
+  logic        [           3:0] wanted;  // valid requests by owner
+  logic        [           3:0] allowed;  // owners that would win the turn if they were valid
+  logic                         take;
+  seq_owner_e                   pick;
+  slot_req_t                    taken;
+  logic                         hardware;
+  logic                         reserved;
   // Only some fields of the request, the slot view and the two words are checked here
   // verilator lint_off UNUSEDSIGNAL
   slot_req_t                    req_q;
@@ -45,7 +68,10 @@ module lmk_sched_host
   ctx_param_t                   param;
   ctx_ctrl_t                    ctrl;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [           2:0] access_q;  // word access of the request, from 0
+  logic        [           3:0] access_q;  // word access of the request, from 0
+  logic        [           3:0] next_access;
+  agent_req_t                   agent_next;
+  agent_req_t                   agent_fields_q;
   logic        [CTX_WORD_W-1:0] param_q;
   logic        [CTX_WORD_W-1:0] data_q;  // read data, or CTRL during an arm
   logic                         double_q;
@@ -73,12 +99,17 @@ module lmk_sched_host
   assign engaged = (life.state == SLOT_ARMED) || (life.state == SLOT_RUNNING);
 
   // FIRST CHECKS
+  assign hardware = (owner_q == OWNER_RATE) || (owner_q == OWNER_MODE);
+  assign reserved = clone_reserve_i.valid && (clone_reserve_i.slot == req_q.slot);
+
   always_comb begin
     decide_error  = 1'b0;
     decide_refuse = 1'b0;
     decide_access = 1'b0;
     if (!slot_ok) begin
       decide_error = 1'b1;
+    end else if (clone_write_q) begin
+      decide_access = 1'b1;
     end else begin
       unique case (req_q.op)
         SLOT_OP_READ: decide_access = 1'b1;
@@ -88,16 +119,18 @@ module lmk_sched_host
           decide_access = !decide_error;
         end
         SLOT_OP_ARM: begin
-          decide_refuse = !at_rest;
-          decide_access = at_rest;
+          decide_refuse = !at_rest || reserved;
+          decide_access = !decide_refuse;
         end
         SLOT_OP_DISABLE: ;
         SLOT_OP_COMMIT_RATE: begin
-          decide_refuse = !engaged || life.rate_pending || life.rate_hw;
+          decide_refuse = !engaged || life.rate_pending || (life.rate_hw != hardware)
+              || (hardware && (generation_q != life.generation));
           decide_access = !decide_refuse;
         end
         SLOT_OP_COMMIT_MODE: begin
-          decide_refuse = !engaged || life.mode_pending || life.mode_hw;
+          decide_refuse = !engaged || life.mode_pending || (life.mode_hw != hardware)
+              || (hardware && (generation_q != life.generation));
           decide_access = !decide_refuse;
         end
         default: decide_error = 1'b1;
@@ -139,11 +172,15 @@ module lmk_sched_host
   // An arm reads PARAM and CTRL, then clears the three shadow words. Its request numbers restart
   // from zero, and a host write cannot reach a shadow word with a double-bit error otherwise.
   always_comb begin
-    unique case (req_q.op)
-      SLOT_OP_ARM: last_access = (access_q == 3'd4);
-      SLOT_OP_COMMIT_RATE: last_access = (access_q == 3'd1);
-      default: last_access = 1'b1;
-    endcase
+    if (clone_write_q) begin
+      last_access = (access_q == 4'(CTX_WORDS - 1));
+    end else begin
+      unique case (req_q.op)
+        SLOT_OP_ARM: last_access = (access_q == 4'd4);
+        SLOT_OP_COMMIT_RATE: last_access = (access_q == 4'd1);
+        default: last_access = 1'b1;
+      endcase
+    end
   end
 
   always_comb begin
@@ -153,44 +190,116 @@ module lmk_sched_host
     end
   end
 
+  // The request fields come from flops, set one access ahead, because the bank's write decode
+  // behind them is the longest path of the scheduler.
+  assign next_access = (state_q == HOST_DECIDE) ? '0 : access_q + 1'b1;
+
   always_comb begin
-    agent_req_o = '0;
-    agent_req_o.valid = (state_q == HOST_ACCESS);
-    agent_req_o.engine = slot_engine(req_q.slot);
-    agent_req_o.phase = slot_phase(req_q.slot);
-    agent_req_o.word = req_q.word;
-    agent_req_o.kind = AGENT_READ;
-    unique case (req_q.op)
-      SLOT_OP_WRITE: begin
-        agent_req_o.kind  = AGENT_MODIFY;
-        agent_req_o.wdata = {req_q.wdata, req_q.wdata};
-        agent_req_o.wmask = write_mask;
-      end
-      SLOT_OP_ARM: begin
-        unique case (access_q)
-          3'd0: agent_req_o.word = CTX_ADDR_W'(CTX_PARAM);
-          3'd1: agent_req_o.word = CTX_ADDR_W'(CTX_CTRL);
-          3'd2: agent_req_o.word = CTX_ADDR_W'(CTX_RATE_A);
-          3'd3: agent_req_o.word = CTX_ADDR_W'(CTX_RATE_B);
-          default: agent_req_o.word = CTX_ADDR_W'(CTX_MODE);
-        endcase
-        if (access_q >= 3'd2) begin
-          agent_req_o.kind  = AGENT_WRITE;
-          agent_req_o.wmask = '1;
+    agent_next = '0;
+    agent_next.engine = slot_engine(req_q.slot);
+    agent_next.phase = slot_phase(req_q.slot);
+    agent_next.word = req_q.word;
+    agent_next.kind = AGENT_READ;
+    if (clone_write_q) begin
+      agent_next.kind  = AGENT_WRITE;
+      agent_next.word  = next_access[CTX_ADDR_W-1:0];
+      agent_next.wdata = clone_words_i[next_access[CTX_ADDR_W-1:0]*CTX_WORD_W+:CTX_WORD_W];
+      agent_next.wmask = '1;
+    end else begin
+      unique case (req_q.op)
+        SLOT_OP_WRITE: begin
+          agent_next.kind  = AGENT_MODIFY;
+          agent_next.wdata = {req_q.wdata, req_q.wdata};
+          agent_next.wmask = write_mask;
+        end
+        SLOT_OP_ARM: begin
+          unique case (next_access)
+            4'd0: agent_next.word = CTX_ADDR_W'(CTX_PARAM);
+            4'd1: agent_next.word = CTX_ADDR_W'(CTX_CTRL);
+            4'd2: agent_next.word = CTX_ADDR_W'(CTX_RATE_A);
+            4'd3: agent_next.word = CTX_ADDR_W'(CTX_RATE_B);
+            default: agent_next.word = CTX_ADDR_W'(CTX_MODE);
+          endcase
+          if (next_access >= 4'd2) begin
+            agent_next.kind  = AGENT_WRITE;
+            agent_next.wmask = '1;
+          end
+        end
+        SLOT_OP_COMMIT_RATE: begin
+          agent_next.kind = AGENT_WRITE;
+          agent_next.word = (next_access != '0) ? CTX_ADDR_W'(CTX_RATE_B) : CTX_ADDR_W'(CTX_RATE_A);
+          agent_next.wdata = (next_access != '0) ? CTX_WORD_W'(req_q.rate_b)
+            : CTX_WORD_W'(req_q.rate_a);
+          agent_next.wmask = '1;
+        end
+        SLOT_OP_COMMIT_MODE: begin
+          agent_next.kind  = AGENT_WRITE;
+          agent_next.word  = CTX_ADDR_W'(CTX_MODE);
+          agent_next.wdata = CTX_WORD_W'(req_q.mode);
+          agent_next.wmask = '1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_fields_q <= '0;
+    end else if ((state_q == HOST_DECIDE) || ((state_q == HOST_ACCESS) && agent_rsp_i.done)) begin
+      agent_fields_q <= agent_next;
+      agent_fields_q.valid <= (state_d == HOST_ACCESS);
+    end
+  end
+
+  assign agent_req_o = agent_fields_q;
+
+  // TURN
+  // Owners are served in turn, starting after the one served last.
+  assign wanted = {clone_req_i.valid, mode_commit_i.valid, rate_commit_i.valid, slot_req_i.valid};
+
+  always_comb begin
+    logic [1:0] owner;
+    logic found;
+    allowed = '0;
+    pick = OWNER_HOST;
+    found = 1'b0;
+    for (int step = 1; step <= 4; step++) begin
+      owner = 2'(last_owner_q) + 2'(step);
+      if (!found) begin
+        allowed[owner] = 1'b1;
+        if (wanted[owner]) begin
+          found = 1'b1;
+          pick  = seq_owner_e'(owner);
         end
       end
-      SLOT_OP_COMMIT_RATE: begin
-        agent_req_o.kind = AGENT_WRITE;
-        agent_req_o.word = (access_q != '0) ? CTX_ADDR_W'(CTX_RATE_B) : CTX_ADDR_W'(CTX_RATE_A);
-        agent_req_o.wdata = (access_q != '0) ? CTX_WORD_W'(req_q.rate_b)
-            : CTX_WORD_W'(req_q.rate_a);
-        agent_req_o.wmask = '1;
+    end
+  end
+
+  assign take = (state_q == HOST_IDLE) && init_done_i && (|wanted);
+
+  // Each request is brought into the form of a host request
+  always_comb begin
+    taken = slot_req_i;
+    unique case (pick)
+      OWNER_RATE: begin
+        taken = '0;
+        taken.op = SLOT_OP_COMMIT_RATE;
+        taken.slot = rate_commit_i.slot;
+        taken.rate_a = rate_commit_i.rate_a;
+        taken.rate_b = rate_commit_i.rate_b;
       end
-      SLOT_OP_COMMIT_MODE: begin
-        agent_req_o.kind  = AGENT_WRITE;
-        agent_req_o.word  = CTX_ADDR_W'(CTX_MODE);
-        agent_req_o.wdata = CTX_WORD_W'(req_q.mode);
-        agent_req_o.wmask = '1;
+      OWNER_MODE: begin
+        taken = '0;
+        taken.op = SLOT_OP_COMMIT_MODE;
+        taken.slot = mode_commit_i.slot;
+        taken.mode = mode_commit_i.mode;
+      end
+      OWNER_CLONE: begin
+        taken = '0;
+        taken.op = clone_req_i.write ? SLOT_OP_WRITE : SLOT_OP_READ;
+        taken.slot = clone_req_i.slot;
+        taken.word = CTX_ADDR_W'(CTX_PARAM);
       end
       default: ;
     endcase
@@ -201,7 +310,7 @@ module lmk_sched_host
     state_d = state_q;
     unique case (state_q)
       HOST_IDLE: begin
-        if (slot_req_i.valid && init_done_i) begin
+        if (take) begin
           state_d = HOST_DECIDE;
         end
       end
@@ -220,6 +329,13 @@ module lmk_sched_host
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= HOST_IDLE;
+      owner_q <= OWNER_HOST;
+      last_owner_q <= OWNER_CLONE;
+      generation_q <= '0;
+      clone_write_q <= 1'b0;
+      rate_commit_rsp_o <= '0;
+      mode_commit_rsp_o <= '0;
+      commit_refused_o <= 1'b0;
       req_q <= '0;
       access_q <= '0;
       param_q <= '0;
@@ -232,11 +348,19 @@ module lmk_sched_host
     end else begin
       state_q <= state_d;
       slot_rsp_o <= '0;
+      rate_commit_rsp_o <= '0;
+      mode_commit_rsp_o <= '0;
+      commit_refused_o <= 1'b0;
 
       unique case (state_q)
         HOST_IDLE: begin
-          if (slot_req_i.valid && init_done_i) begin
-            req_q <= slot_req_i;
+          if (take) begin
+            req_q <= taken;
+            owner_q <= pick;
+            last_owner_q <= pick;
+            generation_q <= (pick == OWNER_MODE) ? mode_commit_i.generation
+                : rate_commit_i.generation;
+            clone_write_q <= (pick == OWNER_CLONE) && clone_req_i.write;
           end
           access_q <= '0;
           double_q <= 1'b0;
@@ -252,7 +376,7 @@ module lmk_sched_host
             double_q <= double_q || agent_rsp_i.uncorrectable;
             if ((req_q.op == SLOT_OP_ARM) && (access_q == '0)) begin
               param_q <= agent_rsp_i.rdata;
-            end else if ((req_q.op != SLOT_OP_ARM) || (access_q == 3'd1)) begin
+            end else if ((req_q.op != SLOT_OP_ARM) || (access_q == 4'd1)) begin
               data_q <= agent_rsp_i.rdata;
             end
           end
@@ -267,16 +391,41 @@ module lmk_sched_host
           end
         end
         HOST_FINISH: begin
-          slot_rsp_o.valid <= 1'b1;
-          slot_rsp_o.error <= error_q || refused_q;
-          slot_rsp_o.rdata <= req_q.hi ? data_q[CTX_WORD_W-1:HALF_W] : data_q[HALF_W-1:0];
+          unique case (owner_q)
+            OWNER_HOST: begin
+              slot_rsp_o.valid <= 1'b1;
+              slot_rsp_o.error <= error_q || refused_q;
+              slot_rsp_o.rdata <= req_q.hi ? data_q[CTX_WORD_W-1:HALF_W] : data_q[HALF_W-1:0];
+            end
+            OWNER_RATE: begin
+              rate_commit_rsp_o.valid <= 1'b1;
+              rate_commit_rsp_o.refused <= error_q || refused_q;
+              commit_refused_o <= error_q || refused_q;
+            end
+            OWNER_MODE: begin
+              mode_commit_rsp_o.valid <= 1'b1;
+              mode_commit_rsp_o.refused <= error_q || refused_q;
+              commit_refused_o <= error_q || refused_q;
+            end
+            default: ;
+          endcase
         end
         default: ;
       endcase
     end
   end
 
-  assign slot_req_ready_o = (state_q == HOST_IDLE) && init_done_i;
+  assign slot_req_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_HOST];
+  assign rate_commit_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_RATE];
+  assign mode_commit_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_MODE];
+  assign clone_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_CLONE];
+
+  // CLONE ANSWER
+  // Combinational, so the clone ends on the edge that arms the target.
+  assign clone_rsp_o.done = (state_q == HOST_FINISH) && (owner_q == OWNER_CLONE);
+  assign clone_rsp_o.armed = clone_write_q && at_rest;
+  assign clone_rsp_o.error = error_q;
+  assign clone_rsp_o.rdata = data_q;
 
   // LIFECYCLE ACTIONS
   // Applied on the edge that raises the response, so a commit counts for the copy exactly when
@@ -284,11 +433,13 @@ module lmk_sched_host
   always_comb begin
     life_o = '0;
     life_o.slot = req_q.slot;
-    life_o.rate_hw = param.rate_hw;
-    life_o.mode_hw = param.mode_hw;
+    life_o.hardware = hardware;
+    life_o.rate_hw = clone_write_q ? clone_words_i.param.rate_hw : param.rate_hw;
+    life_o.mode_hw = clone_write_q ? clone_words_i.param.mode_hw : param.mode_hw;
+    life_o.band = clone_write_q ? clone_words_i.param.band : param.band;
     if (state_q == HOST_FINISH) begin
       life_o.refused = refused_q;
-      life_o.arm = (req_q.op == SLOT_OP_ARM) && done_ok_q;
+      life_o.arm = ((req_q.op == SLOT_OP_ARM) && done_ok_q) || (clone_write_q && at_rest);
       life_o.disable_req = (req_q.op == SLOT_OP_DISABLE) && done_ok_q;
       life_o.commit_rate = (req_q.op == SLOT_OP_COMMIT_RATE) && done_ok_q;
       life_o.commit_mode = (req_q.op == SLOT_OP_COMMIT_MODE) && done_ok_q;
@@ -296,6 +447,7 @@ module lmk_sched_host
   end
 
   // ASSERTIONS
+  `LMK_ASSERT(a_agent_valid, agent_req_o.valid == (state_q == HOST_ACCESS), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_agent_hold, agent_req_o.valid, agent_rsp_i.done, agent_req_o, clk_i,
                         rst_ni)
   `LMK_ASSERT_KNOWN(a_ready_known, slot_req_ready_o, clk_i, rst_ni)

@@ -50,6 +50,7 @@ module lmk_sched_life
     logic                     mode_copy_q;
     logic                     rate_hw_q;
     logic                     mode_hw_q;
+    band_e                    band_q;
     logic        [FLAG_W-1:0] flags_q;
     logic        [FLAG_W-1:0] flags_set;
     logic        [FLAG_W-1:0] flags_clear;
@@ -131,6 +132,7 @@ module lmk_sched_life
         mode_copy_q <= 1'b0;
         rate_hw_q <= 1'b0;
         mode_hw_q <= 1'b0;
+        band_q <= BAND_GPS;
         flags_q <= '0;
       end else begin
         state_q <= state_d;
@@ -161,6 +163,7 @@ module lmk_sched_life
           mode_copy_q <= 1'b0;
           rate_hw_q <= host_i.rate_hw;
           mode_hw_q <= host_i.mode_hw;
+          band_q <= host_i.band;
         end else begin
           if (host_hit && host_i.commit_rate) begin
             rate_req_q <= !rate_req_q;
@@ -194,6 +197,7 @@ module lmk_sched_life
     assign life_o[slot].mode_pending = (mode_req_q != mode_mirror_q);
     assign life_o[slot].rate_hw = rate_hw_q;
     assign life_o[slot].mode_hw = mode_hw_q;
+    assign life_o[slot].band = band_q;
 
     assign slot_status_o[slot].state = state_q;
     assign slot_status_o[slot].generation = generation_q;
@@ -221,10 +225,12 @@ module lmk_sched_life
     `LMK_ASSERT(a_commit_engaged,
                 (host_hit && (host_i.commit_rate || host_i.commit_mode)) |-> engaged, clk_i, rst_ni)
     `LMK_ASSERT(a_rate_commit_free,
-                (host_hit && host_i.commit_rate) |-> ((rate_req_q == rate_mirror_q) && !rate_hw_q),
+                (host_hit && host_i.commit_rate) |-> ((rate_req_q == rate_mirror_q)
+                && (rate_hw_q == host_i.hardware)),
                 clk_i, rst_ni)
     `LMK_ASSERT(a_mode_commit_free,
-                (host_hit && host_i.commit_mode) |-> ((mode_req_q == mode_mirror_q) && !mode_hw_q),
+                (host_hit && host_i.commit_mode) |-> ((mode_req_q == mode_mirror_q)
+                && (mode_hw_q == host_i.hardware)),
                 clk_i, rst_ni)
     `LMK_ASSERT(a_store_loaded,
                 (store_i[ENGINE].valid && (store_i[ENGINE].slot == SLOT)) |-> !$isunknown(

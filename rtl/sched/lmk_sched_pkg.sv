@@ -104,10 +104,40 @@ package lmk_sched_pkg;
     logic              commit_rate;
     logic              commit_mode;
     logic              refused;
+    logic              hardware;     // commit from the loops or bit synchronization
     logic [SLOT_W-1:0] slot;
     logic              rate_hw;
     logic              mode_hw;
+    band_e             band;
   } host_life_t;
+
+  // REQUEST SEQUENCER OWNERS
+  typedef enum logic [1:0] {
+    OWNER_HOST  = 2'd0,
+    OWNER_RATE  = 2'd1,
+    OWNER_MODE  = 2'd2,
+    OWNER_CLONE = 2'd3
+  } seq_owner_e;
+
+  // CLONE ACCESSES
+  // A read of the source's PARAM word, or the eight writes and the arm of the target.
+  typedef struct packed {
+    logic              valid;
+    logic              write;
+    logic [SLOT_W-1:0] slot;
+  } clone_seq_req_t;
+
+  typedef struct packed {
+    logic                  done;   // one-cycle pulse on the edge that takes effect
+    logic                  armed;  // the target was at rest and is armed
+    logic                  error;  // the read found an uncorrectable word
+    logic [CTX_WORD_W-1:0] rdata;
+  } clone_seq_rsp_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+  } clone_reserve_t;
 
   // LIFECYCLE VIEW OF ONE SLOT
   typedef struct packed {
@@ -122,6 +152,7 @@ package lmk_sched_pkg;
     logic             mode_pending;
     logic             rate_hw;
     logic             mode_hw;
+    band_e            band;          // taken at arm, for the clone's epoch test
   } slot_life_t;
 
 endpackage

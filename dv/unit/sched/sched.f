@@ -10,6 +10,7 @@ rtl/sched/lmk_secded_dec.sv
 rtl/sched/lmk_sched_seq.sv
 rtl/sched/lmk_sched_bank.sv
 rtl/sched/lmk_sched_life.sv
+rtl/sched/lmk_sched_clone.sv
 rtl/sched/lmk_sched_host.sv
 rtl/sched/lmk_sched_scrub.sv
 rtl/sched/lmk_sched.sv

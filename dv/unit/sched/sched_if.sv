@@ -27,12 +27,28 @@ interface sched_if
   logic                           late;
   logic                           slot_stop;
   logic          [  NUM_SLOT-1:0] running;
+  rate_commit_t                   rate_commit;
+  logic                           rate_ready;
+  commit_rsp_t                    rate_rsp;
+  mode_commit_t                   mode_commit;
+  logic                           mode_ready;
+  commit_rsp_t                    mode_rsp;
+  logic                           commit_refused;
+  clone_req_t                     clone;
+  clone_status_t                  clone_status;
+  clone_event_t                   clone_event;
+  logic                           clone_end;
+
+  // Requests taken on the last rising edge, sampled there by the testbench top
+  logic                           host_taken;
+  logic                           rate_taken;
+  logic                           mode_taken;
 
   // Error injection and memory view, served by the testbench top
   int                             inject_count;
-  int                             inject_engine[         $];
-  int                             inject_addr  [         $];
-  logic          [CTX_CODE_W-1:0] inject_mask  [         $];
-  logic          [CTX_CODE_W-1:0] mem          [NUM_ENGINE] [BANK_WORDS];
+  int                             inject_engine  [         $];
+  int                             inject_addr    [         $];
+  logic          [CTX_CODE_W-1:0] inject_mask    [         $];
+  logic          [CTX_CODE_W-1:0] mem            [NUM_ENGINE] [BANK_WORDS];
 
 endinterface

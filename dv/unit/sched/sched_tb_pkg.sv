@@ -22,6 +22,40 @@ package sched_tb_pkg;
     ctx_store_t store;
   } pending_store_t;
 
+  // Source words of the engine model's next write-back of a slot
+  typedef struct {
+    bit                 pending;
+    ctx_carr_t          carr;
+    ctx_rates_t         rates;
+    ctx_code_t          code;
+    bit [CHIP_W-1:0]    chip;
+    bit [MS_W-1:0]      ms_in_bit;
+    bit                 behind;
+    bit [SPACING_W-1:0] spacing;
+    bit                 wipe;
+  } store_override_t;
+
+  typedef enum int {
+    CLONE_IDLE,
+    CLONE_CHECK,
+    CLONE_WAIT,
+    CLONE_CAPTURED,
+    CLONE_ENDING
+  } clone_phase_e;
+
+  class hw_op;
+    bit                mode_channel;
+    int                slot;
+    bit          [3:0] generation;
+    ctx_rate_a_t       rate_a;
+    ctx_rate_b_t       rate_b;
+    ctx_mode_t         mode;
+    bit                expect_refused;
+    bit                done;
+    commit_rsp_t       rsp;
+    int                rsp_cycle;
+  endclass
+
   class host_op;
     slot_req_t req;
     bit        done;
@@ -111,6 +145,33 @@ package sched_tb_pkg;
     bit host_accepted;
     slot_clear_t clear_next;
 
+    // HARDWARE COMMITS
+    hw_op rate_q[$];
+    hw_op mode_q[$];
+    hw_op rate_cur;
+    hw_op mode_cur;
+    bit rate_accepted;
+    bit mode_accepted;
+    int hw_refused_pulses;
+    int hw_refused_expect;
+
+    // CLONE
+    store_override_t overrides[NUM_SLOT][$];
+    clone_req_t clone_next;
+    bit clone_next_valid;
+    clone_req_t clone_cur;
+    clone_phase_e clone_phase;
+    int clone_t;
+    int clone_end_due;
+    clone_status_t clone_outcome;  // outcome due on clone_end_due
+    clone_status_t clone_flags;  // sticky outcome of the last clone
+    bit [63:0] clone_words[CTX_WORDS];
+    int clone_capture_cycle;
+    int clone_capture_next_block;
+    int clone_postponed;
+    int clone_latency_max;
+    int clone_event_cycle[NUM_SLOT];
+
     int errors;
     int checks;
 
@@ -187,6 +248,8 @@ package sched_tb_pkg;
       check_time();
       check_loads();
       check_host();
+      check_hw();
+      check_clone();
       if (active && rcycle == COPY_CYCLE - 1) begin
         for (int s = 0; s < NUM_SLOT; s++) begin
           copy_rate[s] = req_rate[s];
@@ -202,6 +265,8 @@ package sched_tb_pkg;
       check_status();
       drive_stores();
       drive_host();
+      drive_hw();
+      drive_clone();
       drive_clear();
       drive_glo();
       now++;
@@ -336,6 +401,18 @@ package sched_tb_pkg;
         p.store.state.carr = ctx_carr_t'({$urandom, $urandom});
         p.store.state.rates = ctx_rates_t'(l.ctx[2*64+:64]);
         p.store.state.code = ctx_code_t'({$urandom, $urandom});
+        if (l.state == SLOT_RUNNING && overrides[s].size() > 0) begin
+          store_override_t o = overrides[s].pop_front();
+          p.store.pending = o.pending;
+          p.store.state.carr = o.carr;
+          p.store.state.rates = o.rates;
+          p.store.state.code = o.code;
+          ctrl.chip = o.chip;
+          ctrl.ms_in_bit = o.ms_in_bit;
+          ctrl.behind = o.behind;
+          ctrl.spacing = o.spacing;
+          ctrl.wipe = o.wipe;
+        end
         p.store.state.ctrl = ctrl;
       end
       stores[e].push_back(p);
@@ -354,6 +431,7 @@ package sched_tb_pkg;
 
     function void apply_store(ctx_store_t st);
       int s = st.slot;
+      clone_capture(st);
       held[s] = 0;
       last_store[s] = now;
       if (st.write && state[s] != SLOT_FAULTED) begin
@@ -393,14 +471,12 @@ package sched_tb_pkg;
     // HOST PORT
     function void drive_host();
       slot_req_t r = '0;
+      if (host_cur != null && !host_accepted && vif.host_taken) host_accepted = 1;
       if (host_cur == null && host_q.size() > 0) begin
         host_cur = host_q.pop_front();
         host_accepted = 0;
       end
-      if (host_cur != null && !host_accepted) begin
-        r = host_cur.req;
-        host_accepted = vif.ready;
-      end
+      if (host_cur != null && !host_accepted) r = host_cur.req;
       vif.req <= r;
     endfunction
 
@@ -460,6 +536,8 @@ package sched_tb_pkg;
           end
           SLOT_OP_ARM: begin
             if (!(state[s] == SLOT_IDLE || (state[s] == SLOT_FAULTED && !report[s]))) begin
+              refuse = 1;
+            end else if (clone_busy() && clone_cur.target == s) begin
               refuse = 1;
             end else begin
               bit dbl = has_double(s, 0) || has_double(s, 4);
@@ -534,6 +612,298 @@ package sched_tb_pkg;
         expect_eq($sformatf("rsp.rdata slot %0d word %0d hi %0d", s, r.word, r.hi), op.rsp.rdata,
                   rdata);
       end
+    endfunction
+
+    // HARDWARE COMMIT PORTS
+    function void drive_hw();
+      rate_commit_t rc = '0;
+      mode_commit_t mc = '0;
+      if (rate_cur != null && !rate_accepted && vif.rate_taken) rate_accepted = 1;
+      if (mode_cur != null && !mode_accepted && vif.mode_taken) mode_accepted = 1;
+      if (rate_cur == null && rate_q.size() > 0) begin
+        rate_cur = rate_q.pop_front();
+        rate_accepted = 0;
+      end
+      if (mode_cur == null && mode_q.size() > 0) begin
+        mode_cur = mode_q.pop_front();
+        mode_accepted = 0;
+      end
+      if (rate_cur != null && !rate_accepted) begin
+        rc.valid = 1;
+        rc.slot = 6'(rate_cur.slot);
+        rc.generation = rate_cur.generation;
+        rc.rate_a = rate_cur.rate_a;
+        rc.rate_b = rate_cur.rate_b;
+      end
+      if (mode_cur != null && !mode_accepted) begin
+        mc.valid = 1;
+        mc.slot = 6'(mode_cur.slot);
+        mc.generation = mode_cur.generation;
+        mc.mode = mode_cur.mode;
+      end
+      vif.rate_commit <= rc;
+      vif.mode_commit <= mc;
+    endfunction
+
+    function void check_hw();
+      bit refused_rsp = (vif.rate_rsp.valid && vif.rate_rsp.refused)
+          || (vif.mode_rsp.valid && vif.mode_rsp.refused);
+      expect_eq("commit_refused_o", vif.commit_refused, refused_rsp);
+      if (vif.commit_refused) hw_refused_pulses++;
+      if (vif.rate_rsp.valid) begin
+        if (rate_cur == null || !rate_accepted) fail("rate response without a commit");
+        else begin
+          rate_cur.rsp = vif.rate_rsp;
+          rate_cur.rsp_cycle = rcycle;
+          predict_hw(rate_cur);
+          rate_cur.done = 1;
+          rate_cur = null;
+        end
+      end
+      if (vif.mode_rsp.valid) begin
+        if (mode_cur == null || !mode_accepted) fail("mode response without a commit");
+        else begin
+          mode_cur.rsp = vif.mode_rsp;
+          mode_cur.rsp_cycle = rcycle;
+          predict_hw(mode_cur);
+          mode_cur.done = 1;
+          mode_cur = null;
+        end
+      end
+    endfunction
+
+    function void predict_hw(hw_op op);
+      int s = op.slot;
+      bit refuse;
+      if (s >= NUM_SLOT) begin
+        refuse = 1;
+      end else if (op.mode_channel) begin
+        refuse = op.generation != generation[s] || !engaged(s) || req_mode[s] != mir_mode[s] ||
+            !hw_mode[s];
+      end else begin
+        refuse = op.generation != generation[s] || !engaged(s) || req_rate[s] != mir_rate[s] ||
+            !hw_rate[s];
+      end
+      if (refuse) begin
+        hw_refused_expect++;
+        if (s < NUM_SLOT) flags[s][2] = 1;
+      end else if (op.mode_channel) begin
+        mem[s][7]   = 64'(op.mode);
+        flip[s][7]  = '0;
+        req_mode[s] = !req_mode[s];
+      end else begin
+        mem[s][5]   = 64'(op.rate_a);
+        mem[s][6]   = 64'(op.rate_b);
+        flip[s][5]  = '0;
+        flip[s][6]  = '0;
+        req_rate[s] = !req_rate[s];
+      end
+      expect_eq($sformatf("%s commit slot %0d refused", op.mode_channel ? "mode" : "rate", s),
+                op.rsp.refused, refuse);
+      if (op.expect_refused != refuse) begin
+        fail($sformatf(
+             "test expected refused=%0d for %s commit slot %0d generation %0d",
+             op.expect_refused,
+             op.mode_channel ? "mode" : "rate",
+             s,
+             op.generation
+             ));
+      end
+    endfunction
+
+    // CLONE MODEL
+    function bit clone_busy();
+      return clone_phase != CLONE_IDLE && !(clone_phase == CLONE_ENDING && now >= clone_end_due);
+    endfunction
+
+    // The design finds a double error a few cycles before the model does, so the abort it
+    // causes is taken on any cycle while one waits in the source.
+    function bit undiscovered_double(int s);
+      for (int w = 0; w < CTX_WORDS; w++) begin
+        if (has_double(s, w)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit at_rest(int s);
+      return state[s] == SLOT_IDLE || (state[s] == SLOT_FAULTED && !report[s]);
+    endfunction
+
+    function void clone_finish(clone_status_t outcome, int delay = 1);
+      clone_phase   = CLONE_ENDING;
+      clone_end_due = now + delay;
+      clone_outcome = outcome;
+    endfunction
+
+    function void drive_clone();
+      clone_req_t c = clone_cur;
+      c.start = 0;
+      if (clone_next_valid) begin
+        c = clone_next;
+        c.start = 1;
+        clone_next_valid = 0;
+        if (!clone_busy()) begin
+          clone_cur = c;
+          clone_t = now;
+          clone_phase = CLONE_CHECK;
+        end
+      end
+      vif.clone <= c;
+    endfunction
+
+    // Outputs of this cycle first, then the decisions that take effect on its closing edge
+    function void check_clone();
+      int src = clone_cur.source;
+      int tgt = clone_cur.target;
+      bit reject;
+      expect_eq("clone_event_o.valid", vif.clone_event.valid,
+                vif.clone_end && vif.clone_status.done);
+      if (vif.clone_end) begin
+        if (clone_phase == CLONE_ENDING && now == clone_end_due) begin
+          clone_flags = clone_outcome;
+          clone_phase = CLONE_IDLE;
+        end else if (clone_phase == CLONE_CAPTURED) begin
+          clone_arm_target();
+          clone_phase = CLONE_IDLE;
+        end else if (clone_phase == CLONE_WAIT && undiscovered_double(src)) begin
+          expect_eq("clone aborted by a fault", vif.clone_status, 4'b0010);
+          clone_flags = '{aborted: 1, default: 0};
+          clone_phase = CLONE_IDLE;
+        end else begin
+          fail($sformatf("clone end in model phase %0d", clone_phase));
+        end
+      end else if (clone_phase == CLONE_ENDING && now == clone_end_due) begin
+        fail("clone end missing");
+        clone_flags = clone_outcome;
+        clone_phase = CLONE_IDLE;
+      end
+      if (!(clone_phase == CLONE_WAIT && undiscovered_double(src))) begin
+        expect_eq("clone_status", vif.clone_status,
+                  clone_busy() && now > clone_t ? 4'b1000 : 4'(clone_flags));
+      end
+
+      case (clone_phase)
+        CLONE_CHECK: begin
+          reject = src >= NUM_SLOT || tgt >= NUM_SLOT || src == tgt || clone_cur.int_len == 0
+              || clone_cur.int_len > 20 || clone_cur.code_offset > 65536
+              || clone_cur.code_offset < -65536;
+          if (!reject) reject = !at_rest(tgt);
+          if (reject) clone_finish('{rejected: 1, default: 0});
+          else if (state[src] != SLOT_RUNNING) clone_finish('{aborted: 1, default: 0});
+          else clone_phase = CLONE_WAIT;
+        end
+        CLONE_WAIT: begin
+          if (state[src] != SLOT_RUNNING) clone_finish('{aborted: 1, default: 0}, 2);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Called for every store as the design accepts it
+    function void clone_capture(ctx_store_t st);
+      ctx_param_t sp;
+      longint code_length;
+      longint x;
+      if (clone_phase != CLONE_WAIT || st.slot != clone_cur.source || now < clone_t + 2) return;
+      if (!st.write || st.events.stopped || st.events.start_missed || st.events.resync_lost) return;
+      sp = ctx_param_t'(mem[st.slot][0]);
+      code_length = (sp.band == BAND_GPS) ? GPS_CODE_LEN : GLO_CODE_LEN;
+      x = (longint'(st.state.ctrl.chip) << 32) + longint'(st.state.code.frac)
+          + 64 * longint'(st.state.rates.code_rate);
+      if (st.pending || x >= (code_length << 32)) begin
+        clone_postponed++;
+        return;
+      end
+      clone_phase = CLONE_CAPTURED;
+      clone_capture_cycle = now;
+      clone_compute(st, sp);
+    endfunction
+
+    // Target words after the tracking path rule, from the captured write-back
+    function void clone_compute(ctx_store_t st, ctx_param_t sp);
+      ctx_param_t p = sp;
+      ctx_carr_t carr;
+      ctx_rates_t rates;
+      ctx_code_t code;
+      ctx_ctrl_t ctrl = '0;
+      longint code_length = (sp.band == BAND_GPS) ? GPS_CODE_LEN : GLO_CODE_LEN;
+      longint x;
+      int shift = 0;
+      int ms;
+      bit [63:0] phase;
+      x = (longint'(st.state.ctrl.chip) << 32) + longint'(st.state.code.frac)
+          + 64 * longint'(st.state.rates.code_rate) + longint'(clone_cur.code_offset) * 65536;
+      if (x < 0) begin
+        x += code_length << 32;
+        shift = -1;
+      end else if (x >= (code_length << 32)) begin
+        x -= code_length << 32;
+        shift = 1;
+      end
+      ms = (int'(st.state.ctrl.ms_in_bit) + shift - int'(st.state.ctrl.behind) + 40) % 20;
+      phase = {st.state.carr.cycles, st.state.carr.frac};
+      phase += 64'(64 * longint'($signed(st.state.rates.carr_rate)));
+      phase += 64'(longint'(clone_cur.carr_offset));
+      p.reserved = '0;
+      p.antenna = clone_cur.antenna;
+      p.profile = clone_cur.profile;
+      p.start_block = st.state.ctrl.next_block + 16'd1;
+      carr = ctx_carr_t'(phase);
+      rates.code_rate = st.state.rates.code_rate;
+      rates.carr_rate = st.state.rates.carr_rate + clone_cur.freq_offset;
+      code.epoch = st.state.code.epoch + 32'(shift);
+      code.frac = x[31:0];
+      ctrl.next_block = st.state.ctrl.next_block + 16'd1;
+      ctrl.chip = x[41:32];
+      ctrl.ms_in_bit = 5'(ms);
+      ctrl.first = 1;
+      ctrl.int_len = clone_cur.int_len;
+      ctrl.spacing = st.state.ctrl.spacing;
+      ctrl.wipe = st.state.ctrl.wipe;
+      ctrl.profile = clone_cur.profile;
+      clone_words[0] = 64'(p);
+      clone_words[1] = 64'(carr);
+      clone_words[2] = 64'(rates);
+      clone_words[3] = 64'(code);
+      clone_words[4] = 64'(ctrl);
+      for (int w = 5; w < CTX_WORDS; w++) clone_words[w] = '0;
+      clone_capture_next_block = st.state.ctrl.next_block;
+    endfunction
+
+    // The design arms the target on the edge that raises clone_end_o
+    function void clone_arm_target();
+      int t = clone_cur.target;
+      ctx_param_t p = ctx_param_t'(clone_words[0]);
+      int latency = now - clone_capture_cycle;
+      if (latency > clone_latency_max) clone_latency_max = latency;
+      if (!at_rest(t)) begin
+        expect_eq("clone of a target that left rest ends rejected", vif.clone_status, 4'b0001);
+        clone_flags = '{rejected: 1, default: 0};
+        return;
+      end
+      expect_eq("clone done", vif.clone_status, 4'b0100);
+      clone_flags = '{done: 1, default: 0};
+      for (int w = 0; w < CTX_WORDS; w++) begin
+        mem[t][w]  = clone_words[w];
+        flip[t][w] = '0;
+      end
+      generation[t]++;
+      req_rate[t] = 0;
+      req_mode[t] = 0;
+      mir_rate[t] = 0;
+      mir_mode[t] = 0;
+      copy_rate[t] = 0;
+      copy_mode[t] = 0;
+      hw_rate[t] = p.rate_hw;
+      hw_mode[t] = p.mode_hw;
+      state[t] = SLOT_ARMED;
+      dis[t] = 0;
+      clone_event_cycle[t] = now;
+      expect_eq("clone_event.source", vif.clone_event.source, clone_cur.source);
+      expect_eq("clone_event.target", vif.clone_event.target, t);
+      expect_eq("clone_event.generation", vif.clone_event.generation, generation[t]);
+      expect_eq("clone_event.freq_offset", vif.clone_event.freq_offset, clone_cur.freq_offset);
+      expect_eq("clone_end_o after capture", latency > 0, 1);
     endfunction
 
     function void drive_clear();
@@ -1108,6 +1478,432 @@ package sched_tb_pkg;
       check_counters("overrun");
     endtask
 
+    // HARDWARE COMMIT AND CLONE HELPERS
+    // An idle slot with no planted error, an ordinary engine and no use in the list
+    function int free_slot(int avoid[$] = {});
+      for (int n = 0; n < NUM_SLOT; n++) begin
+        int s = (n * 7 + 5) % NUM_SLOT;
+        bit clean = 1;
+        for (int w = 0; w < CTX_WORDS; w++) begin
+          if (flip[s][w] != '0) clean = 0;
+        end
+        if (state[s] == SLOT_IDLE && clean && mode[s] == ENGINE_NORMAL && !(s inside {avoid}))
+          return s;
+      end
+      fail("no free slot left");
+      return 0;
+    endfunction
+
+    task automatic arm_owned(int slot, band_e band, bit rate_hw, bit mode_hw);
+      ctx_param_t p = good_param(slot, band, 4);
+      p.rate_hw = rate_hw;
+      p.mode_hw = mode_hw;
+      setup_slot(slot, p, good_ctrl());
+      simple_op(SLOT_OP_ARM, slot);
+      hw_rate[slot] = rate_hw;
+      hw_mode[slot] = mode_hw;
+    endtask
+
+    function hw_op queue_hw(bit mode_channel, int slot, int generation, bit expect_refused);
+      hw_op op = new();
+      op.mode_channel = mode_channel;
+      op.slot = slot;
+      op.generation = 4'(generation);
+      op.rate_a = ctx_rate_a_t'({$urandom, $urandom});
+      op.rate_b = ctx_rate_b_t'({$urandom, $urandom});
+      op.mode = ctx_mode_t'({$urandom, $urandom});
+      op.expect_refused = expect_refused;
+      if (mode_channel) mode_q.push_back(op);
+      else rate_q.push_back(op);
+      return op;
+    endfunction
+
+    task automatic hw_commit(bit mode_channel, int slot, int generation, bit expect_refused);
+      hw_op op = queue_hw(mode_channel, slot, generation, expect_refused);
+      while (!op.done) @(negedge vif.clk_i);
+    endtask
+
+    task automatic wait_free(int slot);
+      while (req_rate[slot] != mir_rate[slot] || req_mode[slot] != mir_mode[slot])
+        @(negedge vif.clk_i);
+    endtask
+
+    // Returns just after the slot's write-back, so its next store answers a load still to come
+    task automatic after_store(int slot);
+      while (!held[slot]) @(negedge vif.clk_i);
+      while (held[slot]) @(negedge vif.clk_i);
+    endtask
+
+    function store_override_t source_words(int chip, bit [31:0] frac, bit [31:0] code_rate);
+      store_override_t o;
+      o.pending = 0;
+      o.carr = ctx_carr_t'({$urandom, $urandom});
+      o.rates.code_rate = code_rate;
+      o.rates.carr_rate = $urandom;
+      o.code.epoch = $urandom;
+      o.code.frac = frac;
+      o.chip = 10'(chip);
+      o.ms_in_bit = 5'($urandom_range(19));
+      o.behind = 0;
+      o.spacing = 3'($urandom);
+      o.wipe = 1'($urandom);
+      return o;
+    endfunction
+
+    function clone_req_t clone_request(int source, int target);
+      clone_req_t c = '0;
+      c.source = 6'(source);
+      c.target = 6'(target);
+      c.antenna = 2'($urandom);
+      c.code_offset = $signed($urandom_range(2000)) - 1000;
+      c.carr_offset = $urandom;
+      c.freq_offset = $urandom;
+      c.int_len = 5'd1;
+      c.profile = 3'($urandom);
+      return c;
+    endfunction
+
+    // Starts a clone and waits for its end
+    task automatic clone(clone_req_t c, clone_status_t want, string what);
+      int n = 0;
+      clone_next = c;
+      clone_next_valid = 1;
+      while (clone_next_valid) @(negedge vif.clk_i);
+      while (clone_phase != CLONE_IDLE && n < 8 * ROUND) begin
+        @(negedge vif.clk_i);
+        n++;
+      end
+      @(negedge vif.clk_i);
+      if (clone_phase != CLONE_IDLE) fail({what, ": clone never ended"});
+      expect_eq({what, ": clone outcome"}, clone_flags, want);
+    endtask
+
+    // Words of a slot in the banks, compared with the model
+    function void check_slot_words(int s, string what);
+      for (int w = 0; w < CTX_WORDS; w++) begin
+        expect_eq($sformatf("%s: slot %0d word %0d", what, s, w), vif.mem[engine_of(s)][addr_of(s, w
+                  )], secded::encode(mem[s][w]));
+      end
+    endfunction
+
+    // HARDWARE COMMITS
+    // Every refusal case on both ports, the owner rule both ways and three requesters at once.
+    task automatic test_hw_commits();
+      int owned = free_slot();
+      int host_slot = free_slot('{owned});
+      int idle = free_slot('{owned, host_slot});
+      int mixed;
+      int g;
+      hw_op rate_op;
+      hw_op mode_op;
+      host_op op;
+      slot_req_t r;
+      arm_owned(owned, BAND_GLO, 1, 1);
+      arm_owned(host_slot, BAND_GLO, 0, 0);
+      mixed = free_slot('{owned, host_slot, idle});
+      arm_owned(mixed, BAND_GPS, 1, 0);
+      wait_state(owned, SLOT_RUNNING);
+      wait_state(host_slot, SLOT_RUNNING);
+      g = generation[owned];
+
+      hw_commit(0, owned, g, 0);
+      hw_commit(1, owned, g, 0);
+      hw_commit(0, owned, g, 1);  // pending
+      hw_commit(1, owned, g, 1);
+      wait_free(owned);
+      hw_commit(0, owned, g + 1, 1);  // generation
+      hw_commit(1, owned, g - 1, 1);
+      hw_commit(0, host_slot, generation[host_slot], 1);  // host-owned
+      hw_commit(1, host_slot, generation[host_slot], 1);
+      hw_commit(0, idle, generation[idle], 1);  // neither armed nor running
+      hw_commit(1, idle, generation[idle], 1);
+      hw_commit(0, NUM_SLOT + 2, 0, 1);  // no such slot
+      simple_op(SLOT_OP_COMMIT_RATE, owned, 1);  // the host may not commit an owned channel
+      simple_op(SLOT_OP_COMMIT_MODE, mixed, 0);
+      wait_state(mixed, SLOT_RUNNING);
+      hw_commit(1, mixed, generation[mixed], 1);
+      hw_commit(0, mixed, generation[mixed], 0);
+
+      // rate, mode and host requests in the same cycle
+      wait_free(owned);
+      wait_free(host_slot);
+      wait_free(mixed);
+      for (int n = 0; n < 6; n++) begin
+        wait_round_cycle(20 + 37 * n);
+        rate_op = queue_hw(0, (n % 2) ? owned : mixed, generation[(n%2)?owned : mixed], 0);
+        mode_op = queue_hw(1, owned, generation[owned], 0);
+        r = '0;
+        r.op = (n % 2) ? SLOT_OP_COMMIT_MODE : SLOT_OP_READ;
+        r.slot = 6'(host_slot);
+        r.word = 3'(CTX_PARAM);
+        r.mode = ctx_mode_t'({$urandom, $urandom});
+        host(r, 0, op);
+        while (!rate_op.done || !mode_op.done) @(negedge vif.clk_i);
+        wait_free(owned);
+        wait_free(host_slot);
+        wait_free(mixed);
+      end
+      cycles(2 * ROUND);
+      expect_eq("refused commit pulses", hw_refused_pulses, hw_refused_expect);
+      check_counters("hardware commits");
+      check_memory("hardware commits");
+    endtask
+
+    // Rate commits of the loops answered around the copy cycle, each beside a host request and a
+    // mode commit that compete for the sequencer. The loads show which ones the copy took.
+    task automatic test_hw_copy_cutoff();
+      int slots[$];
+      int hits[int];
+      int attempt = 0;
+      int avoid[$];
+      for (int n = 0; n < 4; n++) begin
+        int s = free_slot(avoid);
+        avoid.push_back(s);
+        arm_owned(s, BAND_GLO, 1, 1);
+        slots.push_back(s);
+      end
+      foreach (slots[i]) wait_state(slots[i], SLOT_RUNNING);
+      while (attempt < 48 && (attempt < 12 || !hits.exists(
+          COPY_CYCLE - 1
+      ) || !hits.exists(
+          COPY_CYCLE
+      ))) begin
+        int   s = slots[attempt%slots.size()];
+        int   other = slots[(attempt+1)%slots.size()];
+        hw_op rate_op;
+        hw_op mode_op;
+        while (req_rate[s] != mir_rate[s] || req_mode[other] != mir_mode[other])
+        @(negedge vif.clk_i);
+        wait_round_cycle(178 + attempt % 11);
+        if (attempt % 3 != 0) begin
+          slot_req_t r = '0;
+          host_op op = new();
+          r.valid = 1;
+          r.op = SLOT_OP_READ;
+          r.slot = 6'(s);
+          r.word = 3'(CTX_PARAM);
+          op.req = r;
+          host_q.push_back(op);
+        end
+        if (attempt % 2 == 0) mode_op = queue_hw(1, other, generation[other], 0);
+        rate_op = queue_hw(0, s, generation[s], 0);
+        while (!rate_op.done) @(negedge vif.clk_i);
+        hits[rate_op.rsp_cycle]++;
+        attempt++;
+      end
+      foreach (hits[c])
+        $display("hardware copy cutoff: %0d rate commits answered on round cycle %0d", hits[c], c);
+      if (!hits.exists(COPY_CYCLE - 1) || !hits.exists(COPY_CYCLE)) begin
+        fail("hardware copy cutoff test missed cycle 189 or 190");
+      end
+      cycles(3 * ROUND);
+      foreach (slots[i]) begin
+        simple_op(SLOT_OP_DISABLE, slots[i]);
+        wait_state(slots[i], SLOT_IDLE);
+      end
+      expect_eq("refused commit pulses", hw_refused_pulses, hw_refused_expect);
+    endtask
+
+    // CLONE
+    task automatic test_clone();
+      int gps_source;
+      int glo_source;
+      int running_slot;
+      int target;
+      int avoid[$];
+      clone_req_t c;
+      store_override_t o;
+      int postponed;
+      int gen;
+      ctx_ctrl_t target_ctrl;
+      ctx_code_t target_code;
+      int second;
+      int helper;
+      int report_phase;
+
+      glo_source = free_slot();
+      avoid.push_back(glo_source);
+      gps_source = free_slot(avoid);
+      avoid.push_back(gps_source);
+      arm_owned(glo_source, BAND_GLO, 1, 0);
+      arm_owned(gps_source, BAND_GPS, 0, 1);
+      wait_state(glo_source, SLOT_RUNNING);
+      wait_state(gps_source, SLOT_RUNNING);
+      running_slot = gps_source;
+      target = free_slot(avoid);
+      avoid.push_back(target);
+
+      // rejections, each alone
+      c = clone_request(glo_source, running_slot);
+      clone(c, '{rejected: 1, default: 0}, "busy target");
+      c = clone_request(glo_source, glo_source);
+      clone(c, '{rejected: 1, default: 0}, "source is target");
+      c = clone_request(NUM_SLOT + 1, target);
+      clone(c, '{rejected: 1, default: 0}, "no such source");
+      c = clone_request(glo_source, NUM_SLOT);
+      clone(c, '{rejected: 1, default: 0}, "no such target");
+      c = clone_request(glo_source, target);
+      c.int_len = 0;
+      clone(c, '{rejected: 1, default: 0}, "int_len 0");
+      c.int_len = 21;
+      clone(c, '{rejected: 1, default: 0}, "int_len 21");
+      c = clone_request(glo_source, target);
+      c.code_offset = 65537;
+      clone(c, '{rejected: 1, default: 0}, "code offset above a chip");
+      c.code_offset = -65537;
+      clone(c, '{rejected: 1, default: 0}, "code offset below a chip");
+      c = clone_request(free_slot(avoid), target);
+      c.int_len = 0;
+      clone(c, '{rejected: 1, default: 0}, "rejection before abort");
+      c.int_len = 1;
+      clone(c, '{aborted: 1, default: 0}, "idle source");
+
+      // capture at the next write-back, with a one-chip borrow and the ms-in-bit wrapping back
+      after_store(glo_source);
+      o = source_words(0, 32'd100, 32'h0100_0000);
+      o.ms_in_bit = 0;
+      overrides[glo_source].push_back(o);
+      c = clone_request(glo_source, target);
+      c.code_offset = -65536;
+      gen = generation[target];
+      clone(c, '{done: 1, default: 0}, "borrow");
+      target_code = ctx_code_t'(mem[target][CTX_CODE]);
+      target_ctrl = ctx_ctrl_t'(mem[target][CTX_CTRL]);
+      expect_eq("borrow: target epoch", target_code.epoch, o.code.epoch - 1);
+      expect_eq("borrow: target ms_in_bit", target_ctrl.ms_in_bit, 19);
+      expect_eq("borrow: target generation", generation[target], 4'(gen + 1));
+      check_slot_words(target, "borrow");
+      wait_state(target, SLOT_RUNNING);
+      hw_commit(0, target, generation[target] - 1, 1);  // the generation before the clone
+      hw_commit(0, target, generation[target], 0);  // rate_hw taken from the source
+      simple_op(SLOT_OP_DISABLE, target);
+      wait_state(target, SLOT_IDLE);
+
+      // one-block advance that reaches the epoch exactly, then just short of it, with a carry
+      postponed = clone_postponed;
+      after_store(glo_source);
+      o = source_words(GLO_CODE_LEN - 1, 32'h8000_0000, 32'h0200_0000);
+      overrides[glo_source].push_back(o);
+      o = source_words(GLO_CODE_LEN - 1, 32'h7fff_ffff, 32'h0200_0000);
+      o.ms_in_bit = 19;
+      overrides[glo_source].push_back(o);
+      c = clone_request(glo_source, target);
+      c.code_offset = 1;
+      clone(c, '{done: 1, default: 0}, "advance onto the epoch");
+      expect_eq("advance onto the epoch: postponed", clone_postponed - postponed, 1);
+      target_ctrl = ctx_ctrl_t'(mem[target][CTX_CTRL]);
+      expect_eq("carry: target chip", target_ctrl.chip, 0);
+      expect_eq("carry: target ms_in_bit", target_ctrl.ms_in_bit, 0);
+      check_slot_words(target, "carry");
+      simple_op(SLOT_OP_DISABLE, target);
+      wait_state(target, SLOT_IDLE);
+
+      // pending epoch in the engine, then behind set on the source
+      // A GLONASS arm just before leaves a band in the arm path that a GPS clone must not take.
+      helper = free_slot(avoid);
+      arm_owned(helper, BAND_GLO, 0, 0);
+      postponed = clone_postponed;
+      after_store(gps_source);
+      o = source_words(3, $urandom, $urandom_range(32'h0400_0000));
+      o.pending = 1;
+      overrides[gps_source].push_back(o);
+      o = source_words(GPS_CODE_LEN - 2, $urandom, 32'h0100_0000);
+      o.behind = 1;
+      o.ms_in_bit = 7;
+      overrides[gps_source].push_back(o);
+      c = clone_request(gps_source, target);
+      c.code_offset = 0;
+      clone(c, '{done: 1, default: 0}, "pending and behind");
+      expect_eq("pending: postponed", clone_postponed - postponed, 1);
+      target_ctrl = ctx_ctrl_t'(mem[target][CTX_CTRL]);
+      expect_eq("behind: target ms_in_bit", target_ctrl.ms_in_bit, 6);
+      check_slot_words(target, "behind");
+
+      // the target as a source, with chips that only the GPS code has
+      wait_state(target, SLOT_RUNNING);
+      second = free_slot(avoid);
+      after_store(target);
+      overrides[target].push_back(source_words(700, $urandom, 32'h0100_0000));
+      c = clone_request(target, second);
+      c.int_len = 20;
+      clone(c, '{done: 1, default: 0}, "clone of a clone");
+      check_slot_words(second, "clone of a clone");
+      simple_op(SLOT_OP_DISABLE, second);
+      simple_op(SLOT_OP_DISABLE, helper);
+      wait_state(second, SLOT_IDLE);
+      wait_state(helper, SLOT_IDLE);
+
+      // the target is reserved while the clone waits, and a start meanwhile is ignored
+      simple_op(SLOT_OP_DISABLE, target);
+      wait_state(target, SLOT_IDLE);
+      setup_slot(target, good_param(target, BAND_GLO, 6), good_ctrl());
+      after_store(glo_source);
+      for (int n = 0; n < 3; n++) begin
+        o = source_words(5, $urandom, 32'h0100_0000);
+        o.pending = 1;
+        overrides[glo_source].push_back(o);
+      end
+      c = clone_request(glo_source, target);
+      clone_next = c;
+      clone_next_valid = 1;
+      while (clone_next_valid) @(negedge vif.clk_i);
+      cycles(4);
+      simple_op(SLOT_OP_ARM, target, 1);
+      clone_next = clone_request(gps_source, target);
+      clone_next_valid = 1;
+      while (clone_next_valid) @(negedge vif.clk_i);
+      expect_eq("second start ignored", clone_cur.source, glo_source);
+
+      // the source stops before the capture
+      simple_op(SLOT_OP_DISABLE, glo_source);
+      wait_state(glo_source, SLOT_IDLE);
+      for (int n = 0; n < 8 && clone_phase != CLONE_IDLE; n++) @(negedge vif.clk_i);
+      expect_eq("disabled source aborts", clone_flags, 4'b0010);
+      overrides[glo_source].delete();
+
+      // a faulted target is busy until its fault record is written
+      report_phase = (target / NUM_ENGINE + NUM_PHASE - 1) % NUM_PHASE;
+      wait_round_cycle(report_phase * PHASE_CYCLES + 20);
+      inject(target, CTX_MODE, 2);
+      read_word(target, CTX_MODE, 1);
+      expect_eq("target report due", report[target], 1);
+      c = clone_request(gps_source, target);
+      clone(c, '{rejected: 1, default: 0}, "target with its report due");
+      while (report[target]) @(negedge vif.clk_i);
+
+      // the source faults before the capture
+      after_store(gps_source);
+      for (int n = 0; n < 3; n++) begin
+        o = source_words(5, $urandom, 32'h0100_0000);
+        o.pending = 1;
+        overrides[gps_source].push_back(o);
+      end
+      c = clone_request(gps_source, target);
+      clone_next = c;
+      clone_next_valid = 1;
+      while (clone_next_valid) @(negedge vif.clk_i);
+      inject(gps_source, CTX_RATE_A, 2);
+      wait_state(gps_source, SLOT_FAULTED);
+      for (int n = 0; n < 8 && clone_phase != CLONE_IDLE; n++) @(negedge vif.clk_i);
+      expect_eq("faulted source aborts", clone_flags, 4'b0010);
+      overrides[gps_source].delete();
+      while (report[gps_source]) @(negedge vif.clk_i);
+      arm_owned(gps_source, BAND_GPS, 0, 1);
+      wait_state(gps_source, SLOT_RUNNING);
+
+      // a source mid-integration with random words, onto the faulted target, which the clone's
+      // writes repair
+      c = clone_request(gps_source, target);
+      c.int_len = 20;
+      clone(c, '{done: 1, default: 0}, "random source words");
+      check_slot_words(target, "random source words");
+      $display("clone: %0d write-backs postponed, at most %0d cycles from capture to end",
+               clone_postponed, clone_latency_max);
+      cycles(3 * ROUND);
+      check_memory("clone");
+      check_counters("clone");
+    endtask
+
     task automatic run();
       vif.rst_ni <= 0;
       vif.glo_done <= 0;
@@ -1115,6 +1911,9 @@ package sched_tb_pkg;
       vif.glo_newest <= 16'($urandom);
       vif.store <= '0;
       vif.req <= '0;
+      vif.rate_commit <= '0;
+      vif.mode_commit <= '0;
+      vif.clone <= '0;
       vif.clear <= '0;
       vif.cfg <= '0;
       vif.inject_count = 0;
@@ -1141,7 +1940,11 @@ package sched_tb_pkg;
       test_scrub();
       test_host_contention();
       test_overrun();
+      test_hw_commits();
+      test_hw_copy_cutoff();
+      test_clone();
       expect_eq("slot_stop pulses total", stop_pulses, stop_expect);
+      expect_eq("refused commit pulses total", hw_refused_pulses, hw_refused_expect);
       $display("sched unit test: %0d checks, %0d errors", checks, errors);
       if (errors != 0) $error("sched unit test FAILED");
       else $display("sched unit test PASSED");

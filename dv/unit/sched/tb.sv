@@ -12,28 +12,47 @@ module tb;
   sched_if vif (.clk_i(clk));
 
   lmk_sched dut (
-      .clk_i           (clk),
-      .rst_ni          (vif.rst_ni),
-      .glo_done_i      (vif.glo_done),
-      .gps_newest_i    (vif.gps_newest),
-      .glo_newest_i    (vif.glo_newest),
-      .time_o          (vif.time_o),
-      .load_o          (vif.load),
-      .store_i         (vif.store),
-      .slot_req_i      (vif.req),
-      .slot_req_ready_o(vif.ready),
-      .slot_rsp_o      (vif.rsp),
-      .slot_status_o   (vif.status),
-      .slot_clear_i    (vif.clear),
-      .cfg_i           (vif.cfg),
-      .status_o        (vif.sched_status),
-      .init_done_o     (vif.init_done),
-      .overrun_o       (vif.overrun),
-      .double_error_o  (vif.double_error),
-      .late_o          (vif.late),
-      .slot_stop_o     (vif.slot_stop),
-      .slot_running_o  (vif.running)
+      .clk_i              (clk),
+      .rst_ni             (vif.rst_ni),
+      .glo_done_i         (vif.glo_done),
+      .gps_newest_i       (vif.gps_newest),
+      .glo_newest_i       (vif.glo_newest),
+      .time_o             (vif.time_o),
+      .load_o             (vif.load),
+      .store_i            (vif.store),
+      .slot_req_i         (vif.req),
+      .slot_req_ready_o   (vif.ready),
+      .slot_rsp_o         (vif.rsp),
+      .slot_status_o      (vif.status),
+      .slot_clear_i       (vif.clear),
+      .cfg_i              (vif.cfg),
+      .status_o           (vif.sched_status),
+      .init_done_o        (vif.init_done),
+      .overrun_o          (vif.overrun),
+      .double_error_o     (vif.double_error),
+      .late_o             (vif.late),
+      .slot_stop_o        (vif.slot_stop),
+      .slot_running_o     (vif.running),
+      .rate_commit_i      (vif.rate_commit),
+      .rate_commit_ready_o(vif.rate_ready),
+      .rate_commit_rsp_o  (vif.rate_rsp),
+      .mode_commit_i      (vif.mode_commit),
+      .mode_commit_ready_o(vif.mode_ready),
+      .mode_commit_rsp_o  (vif.mode_rsp),
+      .commit_refused_o   (vif.commit_refused),
+      .clone_i            (vif.clone),
+      .clone_status_o     (vif.clone_status),
+      .clone_event_o      (vif.clone_event),
+      .clone_end_o        (vif.clone_end)
   );
+
+  // HANDSHAKES
+  // Sampled on the edge itself, because a port's ready depends on the other ports' valid.
+  always @(posedge clk) begin
+    vif.host_taken <= vif.req.valid && vif.ready;
+    vif.rate_taken <= vif.rate_commit.valid && vif.rate_ready;
+    vif.mode_taken <= vif.mode_commit.valid && vif.mode_ready;
+  end
 
   // BANK HOOKS
   // Several injections can share one time step, so they wait in queues.
