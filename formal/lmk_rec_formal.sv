@@ -4,24 +4,27 @@ module lmk_rec_formal
   import lmk_rec_pkg::*;
   import lmk_cfg_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        dump_valid_i,
-    input dump_kind_e  dump_kind_i,
-    input logic [ 5:0] dump_slot_i,
-    input rec_type_e   tbase_kind_i,
-    input logic        tbase_valid_i,
-    input logic [ 7:0] error_i,
-    input logic        enable_i,
-    input logic        restart_i,
-    input logic [31:0] base_i,
-    input logic [15:0] size_i,
-    input logic [15:0] rd_index_i,
-    input logic        m_axi_awready_i,
-    input logic        m_axi_wready_i,
-    input logic        m_axi_bvalid_i,
-    input logic [ 3:0] m_axi_bid_i,
-    input logic [ 1:0] m_axi_bresp_i
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              dump_valid_i,
+    input dump_kind_e        dump_kind_i,
+    input logic       [ 5:0] dump_slot_i,
+    input rec_type_e         tbase_kind_i,
+    input logic              tbase_valid_i,
+    input logic              sync_valid_i,
+    input logic              acq_valid_i,
+    input logic       [63:0] sample_count_i,
+    input logic       [ 7:0] error_i,
+    input logic              enable_i,
+    input logic              restart_i,
+    input logic       [31:0] base_i,
+    input logic       [15:0] size_i,
+    input logic       [15:0] rd_index_i,
+    input logic              m_axi_awready_i,
+    input logic              m_axi_wready_i,
+    input logic              m_axi_bvalid_i,
+    input logic       [ 3:0] m_axi_bid_i,
+    input logic       [ 1:0] m_axi_bresp_i
 );
 
   `include "lmk_assert.svh"
@@ -38,6 +41,8 @@ module lmk_rec_formal
   rec_cfg_t cfg;
   dump_t    dump;
   rec_t     tbase_rec;
+  rec_t     sync_rec;
+  rec_t     acq_rec;
 
   // Sources carry their type and slot only. The properties read the sequence number of beat 0,
   // and the other fields pass through the FIFO as data, so fixing them at zero only eases the solver.
@@ -49,6 +54,11 @@ module lmk_rec_formal
     tbase_rec = '0;
     tbase_rec.kind = tbase_kind_i;
     tbase_rec.slot = REC_NO_SLOT;
+    sync_rec = '0;
+    sync_rec.kind = REC_SYMBOLS;
+    acq_rec = '0;
+    acq_rec.kind = REC_ACQ;
+    acq_rec.slot = REC_NO_SLOT;
   end
 
   always_comb begin
@@ -63,6 +73,8 @@ module lmk_rec_formal
   // UNIT
   logic                  dump_ready;
   logic                  tbase_ready;
+  logic                  sync_ready;
+  logic                  acq_ready;
   logic                  commit;
   logic                  free;
   logic                  ram_we;
@@ -93,6 +105,13 @@ module lmk_rec_formal
       .tbase_rec_i(tbase_rec),
       .tbase_valid_i(tbase_valid_i),
       .tbase_ready_o(tbase_ready),
+      .sync_rec_i(sync_rec),
+      .sync_valid_i(sync_valid_i),
+      .sync_ready_o(sync_ready),
+      .acq_rec_i(acq_rec),
+      .acq_valid_i(acq_valid_i),
+      .acq_ready_o(acq_ready),
+      .sample_count_i(sample_count_i),
       .error_i(error_i),
       .free_i(free),
       .commit_o(commit),
@@ -203,6 +222,8 @@ module lmk_rec_formal
   dump_t dump_held_q;
   logic  tbase_hold_q;
   rec_t  tbase_held_q;
+  logic  sync_hold_q;
+  logic  acq_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,11 +231,15 @@ module lmk_rec_formal
       dump_held_q  <= '0;
       tbase_hold_q <= 1'b0;
       tbase_held_q <= '0;
+      sync_hold_q  <= 1'b0;
+      acq_hold_q   <= 1'b0;
     end else begin
       dump_hold_q  <= dump.valid && !dump_ready;
       dump_held_q  <= dump;
       tbase_hold_q <= tbase_valid_i && !tbase_ready;
       tbase_held_q <= tbase_rec;
+      sync_hold_q  <= sync_valid_i && !sync_ready;
+      acq_hold_q   <= acq_valid_i && !acq_ready;
     end
   end
 
@@ -232,11 +257,56 @@ module lmk_rec_formal
       // sources hold valid and payload until ready
       assume (!dump_hold_q || (dump == dump_held_q));
       assume (!tbase_hold_q || (tbase_valid_i && (tbase_rec == tbase_held_q)));
+      assume (!sync_hold_q || sync_valid_i);
+      assume (!acq_hold_q || acq_valid_i);
       // a response follows the address and the last data beat of its burst
       assume (!m_axi_bvalid_i || ((aw_count_q > b_count_q) && (last_count_q > b_count_q)));
       assume (!b_wait_q || m_axi_bvalid_i);
       assume (m_axi_bid_i == '0);
       assume (m_axi_bresp_i != RESP_EXOKAY);
+    end
+  end
+
+  // SOURCE WAIT
+  // With five sources served one record every two cycles, a source's ready follows its valid
+  // by at most nine cycles, whatever the others offer and however full the FIFO is.
+  localparam int unsigned WaitMax = 9;
+
+  logic [3:0][3:0] wait_q;
+  logic [3:0]      offer;
+  logic [3:0]      taken;
+
+  assign offer = {acq_valid_i, sync_valid_i, tbase_valid_i, dump.valid};
+  assign taken = {acq_ready, sync_ready, tbase_ready, dump_ready};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int source = 0; source < 4; source++) begin
+        wait_q[source] <= (offer[source] && !taken[source]) ? wait_q[source] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int source = 0; source < 4; source++) begin
+        assert (wait_q[source] <= 4'(WaitMax));
+      end
+    end
+  end
+
+  // The error record carries the sample counter of its intake cycle
+  logic error_taken_q;
+  logic [47:0] error_time_q;
+
+  always_ff @(posedge clk_i) begin
+    error_taken_q <= rst_ni && u_intake.take_error && (u_intake.count_q != 2'(FIFO_RECORDS));
+    error_time_q  <= sample_count_i[47:0];
+    if (rst_ni && error_taken_q) begin
+      assert (u_intake.stage_q.sample_time == error_time_q);
+      assert (u_intake.stage_q.kind == REC_ERROR);
     end
   end
 

@@ -250,3 +250,11 @@ Strobe check
 In every cycle with enable_i set and valid_i different from strobe_i, status_o.strobe_error is set from the next cycle on.
 It stays set until a cycle with strobe_error_clear_i high.
 An error in the clear cycle itself keeps the flag set.
+
+Test notes
+----------
+
+The unit bench (``make test-one TEST=unit_dfe``) checks every output against a model written from this section in every cycle. Besides random stimulus it has two directed cases:
+
+* In automatic mode the target is moved at the last strobe of a window so that c3 lies exactly on agc_target + agc_deadband or on agc_target - agc_deadband. The gain must not step there, and each edge must be met in at least two windows.
+* enable_i is held low for cycles 14,000 to 15,999 with a valid and strobe mismatch in cycle 15,001. The outputs must match the model, which does not depend on enable_i, and status_o.strobe_error must stay clear.

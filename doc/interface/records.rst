@@ -1,7 +1,7 @@
 Records and host ring
 =====================
 
-lmk_rec turns dumps, timebase records and error pulses into 64-byte records, numbers them, buffers them in an SRAM FIFO and writes them into a ring in host memory with AXI4 bursts.
+lmk_rec turns dumps, timebase records, symbol records of bit synchronization, search records and error pulses into 64-byte records, numbers them, buffers them in an SRAM FIFO and writes them into a ring in host memory with AXI4 bursts.
 A record is never allowed to stall correlation. When the FIFO is full the record is dropped and counted, and its sequence number is left as a gap.
 
 Record layout
@@ -30,7 +30,7 @@ Beat k occupies bytes 8k to 8k + 7.
      - 32-bit sequence number
    * - 8 to 13
      - sample_time
-     - 48 bits, an input sample (see each type)
+     - 48 bits, an input sample (see each type and Sample time)
    * - 14 to 15
      - aux
      - per type
@@ -47,9 +47,17 @@ Sequence numbers
 ~~~~~~~~~~~~~~~~
 
 Every record takes the next 32-bit sequence number when it is created, whether it is later stored, dropped or lost to a write error.
-A record is created when the intake takes it from its source (the dump bus or the timebase), or when the intake raises it from the error latch.
+A record is created when the intake takes it from its source (the dump bus, the timebase, bit synchronization or the search), or when the intake raises it from the error latch.
 Numbers start at 0 after reset and wrap modulo 2^32. ``status_o.next_seq`` shows the next number.
 Records reach the ring in sequence order, so a gap in the ring is exactly the set of records dropped in between.
+
+Sample time
+~~~~~~~~~~~
+
+Every record carries an input sample in sample_time, bits 47 to 0 of the 64-bit count of the timebase.
+DUMP, STATUS, SYMBOLS and ACQ records carry the sample of what they report (an epoch sample, a block, the start of a symbol, the start of a capture), TIC and MEAS records carry T, and EVENT records the sample of the tag.
+An ERROR record, which reports pulses from many places, carries the input sample counter (``sample_count_i``) of the cycle in which the intake raises it.
+It is therefore no earlier than the last of the pulses it counts and no earlier than the sample_time of any EVENT record numbered before it.
 
 Types
 ~~~~~
@@ -71,10 +79,10 @@ Types
      - timebase, one per TIC
    * - SYMBOLS
      - 3
-     - bit synchronization (the unit lands later)
+     - bit synchronization
    * - ACQ
      - 4
-     - search (the unit lands later)
+     - search
    * - EVENT
      - 5
      - timebase, one per event tag
@@ -220,12 +228,43 @@ ERROR
 
 Raised from the error latch.
 slot is 0xFF, flags are zero, aux is the error code (``err_code_e``) and word 0 holds the number of error pulses of that code that the record stands for, at least 1.
-sample_time is zero, because the record unit has no view of the sample counter. The sequence number places the record among the others.
+sample_time is the intake's sample counter (see Sample time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Pulsed by
+   * - 1
+     - ERR_RING_OVERRUN
+     - scheduler, GLONASS ring overrun
+   * - 2
+     - ERR_STROBE
+     - front ends, new strobe mismatch
+   * - 3
+     - ERR_CTX_DOUBLE
+     - scheduler, double-bit context error
+   * - 4
+     - ERR_TIC_SKIPPED
+     - timebase, TIC skipped
+   * - 5
+     - ERR_EVENT_MISSED
+     - timebase, one pulse per missed event
+   * - 6
+     - ERR_LATE_UPDATE
+     - scheduler, shadow update dropped as late
+   * - 7
+     - ERR_LOOP_OVERFLOW
+     - loops, dump dropped by the loop queue
+   * - 8
+     - ERR_COMMIT_REFUSED
+     - scheduler, hardware commit refused
 
 SYMBOLS
 ~~~~~~~
 
-Produced by bit synchronization, which lands later. The layout is fixed now.
+Produced by bit synchronization.
 slot, generation and band as for a dump, sample_time is bits 47 to 0 of the input sample at which the first symbol starts, and aux is the symbol count n (1 to 32).
 
 .. list-table::
@@ -245,7 +284,7 @@ slot, generation and band as for a dump, sample_time is bits 47 to 0 of the inpu
 ACQ
 ~~~
 
-Produced by the search, which lands later. The layout is fixed now.
+Produced by the search.
 slot is 0xFF, flag bit 13 is the band, sample_time is bits 47 to 0 of the snapshot's start sample, and aux is the PRN (GPS) or the FDMA channel as a signed value (GLONASS).
 
 .. list-table::
@@ -265,10 +304,11 @@ slot is 0xFF, flag bit 13 is the band, sample_time is bits 47 to 0 of the snapsh
 Intake and FIFO
 ---------------
 
-The intake takes records from three sources: the dump bus, the timebase and the error latch.
-Each of the first two is a valid and ready handshake in which valid is held until ready, and the sources are served in rotation, skipping any with nothing to offer.
-A stored record takes two cycles of the FIFO write port (256 bits a cycle), so the intake stores at most one record every two cycles. A record that is dropped takes one cycle.
-In the worst case a 64-cycle phase brings 12 dumps and 12 measurement records, which take 48 cycles, and no source waits more than four cycles.
+The intake takes records from five sources in this rotation order: the dump bus, the timebase, bit synchronization, the search and the error latch.
+Each of the first four is a valid and ready handshake in which valid is held until ready, and the sources are served in rotation, skipping any with nothing to offer.
+A stored record takes two cycles of the FIFO write port (256 bits a cycle), so the intake stores at most one record every two cycles, 32 in a 64-cycle phase. A record that is dropped takes one cycle.
+In the worst case a phase brings 12 dumps and 12 measurement records, which take 48 cycles and leave 16 cycles for event, TIC, symbol, search and error records.
+A source waits for at most the four others, one record each, so its ready follows the rise of its valid by at most nine cycles.
 
 The error latch keeps a pending count for each of the eight error codes.
 A pulse on ``error_i[k]`` adds one to the count of code k + 1, in the same cycle as the count of that code is taken, if it is.
@@ -386,6 +426,18 @@ Ports
      - in, in, out
      - rec_t, 1, 1
      - timebase records
+   * - sync_rec_i, sync_valid_i, sync_ready_o
+     - in, in, out
+     - rec_t, 1, 1
+     - symbol records of bit synchronization
+   * - acq_rec_i, acq_valid_i, acq_ready_o
+     - in, in, out
+     - rec_t, 1, 1
+     - search records
+   * - sample_count_i
+     - in
+     - 64
+     - input sample counter of the timebase, for the sample_time of error records
    * - error_i
      - in
      - 8

@@ -3,8 +3,9 @@ Registers
 
 The host reaches the baseband through a 32-bit AXI4-Lite slave with a 16-bit byte address.
 Every register is 32 bits wide and word aligned.
-The register block holds the configuration of the front ends, timebase and record writer in its own flops, keeps the interrupt status, and forwards every slot window access to the scheduler's host port.
-The addresses, field positions and reset values below are also given in the register package and in the C register header, and a test keeps the two in step.
+The register block holds the configuration of the front ends, timebase, record writer, loops, bit synchronization, snapshot, search and clone in its own flops, and keeps the interrupt status.
+It forwards slot window accesses to the unit that owns the word: the scheduler's host port for the context words and commands, the loops and bit synchronization for their own registers.
+The addresses, field positions and reset values below are also given in the register package and in the C register header, and the test py_regs checks the three against each other.
 
 Access types:
 
@@ -12,6 +13,7 @@ Access types:
 * RW: read and write. Reserved bits read 0 and ignore writes.
 * W1C: a 1 written to a bit clears it, a 0 leaves it.
 * WO: write only. The write acts once and a read returns 0 with OKAY.
+* WC: any write clears the field, whatever the data.
 
 Bus protocol
 ------------
@@ -20,7 +22,8 @@ Handshakes
 ~~~~~~~~~~
 
 No AXI handshake takes place while the block is in reset.
-After reset, AWREADY, WREADY and ARREADY stay low until the cycle after the scheduler reports that the context memory is initialized, which takes at most a few hundred cycles.
+After reset, AWREADY, WREADY and ARREADY stay low until the cycle after ``init_done_i`` is first seen high, which takes at most a few hundred cycles.
+The top level forms ``init_done_i`` as the AND of the init-done outputs of the scheduler (context memory written), the loops and bit synchronization (per-slot RAMs cleared).
 From then on the slave accepts one write and one read at a time.
 The write address and write data may arrive in either order or together, and a second write is not accepted until the first one's B handshake has completed.
 A second read is not accepted until the first one's R handshake has completed.
@@ -29,11 +32,11 @@ AWPROT and ARPROT are ignored.
 A response is OKAY or SLVERR, and the slave never answers DECERR.
 SLVERR is returned for:
 
-* an address that is not mapped, including every address of a region not built in this release,
+* an address that is not mapped,
 * a misaligned address (bits 1 and 0 not zero),
 * a write to an RO register,
-* a write that breaks a rule given with its register below (a TIC period or a ring size below its minimum, a slot command without exactly one bit set),
-* a slot access that the scheduler refuses.
+* a write that breaks a rule given with its register below (a TIC period or a ring size below its minimum, a capture length above its maximum, a slot command without exactly one bit set, a strobe low in a write to a register of the loops or bit synchronization),
+* a slot access that the scheduler, the loops or bit synchronization refuses.
 
 A refused write changes nothing.
 
@@ -44,7 +47,7 @@ Accesses are executed one at a time.
 An access is ready to execute on the cycle after its last channel handshake (for a write, the later of AW and W).
 Every register outside the slot windows answers in a fixed time:
 
-* A write executes in one cycle. The new value appears on the unit's configuration port, and BVALID is asserted, on the cycle after it executes. Pulses that a write produces (software TIC, ring restart, strobe error clear, slot flag clear) are asserted for one cycle on that same cycle.
+* A write executes in one cycle. The new value appears on the unit's configuration port, and BVALID is asserted, on the cycle after it executes. Pulses that a write produces (software TIC, ring restart, strobe error clear, clone, capture and search start) are asserted for one cycle on that same cycle.
 * A read samples the register on the cycle it executes. RVALID is asserted with the data on the next cycle.
 
 With no other access in the way, BVALID and RVALID are therefore first asserted two cycles after the last handshake.
@@ -53,10 +56,11 @@ Slot window accesses
 ~~~~~~~~~~~~~~~~~~~~
 
 Context word reads and writes and the slot commands (CTRL) are carried out by the scheduler, so their latency varies.
-When such an access executes, the register block raises a request to the scheduler on the next cycle and holds it until the scheduler accepts it.
-The scheduler answers later with a one-cycle response, which carries an error flag and, for a read, the data.
+The registers at offsets 0x50 to 0x7C are carried out the same way by the loops and bit synchronization (``unit_req_t`` and ``unit_rsp_t``).
+When such an access executes, the register block raises a request to the owning unit on the next cycle and holds it until the unit accepts it.
+The unit answers later with a one-cycle response, which carries an error flag and, for a read, the data.
 
-For a write or a command, BVALID is first asserted on the cycle after the scheduler's response.
+For a write or a command, BVALID is first asserted on the cycle after the response.
 For a read, RVALID is first asserted on the cycle after the response, with the response data.
 An error flag turns into SLVERR.
 
@@ -73,14 +77,18 @@ Requests that meet on one register or resource are resolved as follows.
 * Accesses are executed in the order in which they become ready. If a write and a read become ready on the same cycle, the write is executed first, so the read returns the value written.
 * A hardware event that sets a W1C bit in the cycle in which a write clears it wins: the bit stays set. This holds for IRQ_STATUS, STROBE_ERR and the slot FLAGS.
 * A write to a staging register does not touch any slot. A commit copies the staging registers as they are on the cycle the commit executes, and a later write to them does not change a commit already taken.
-* A clone and a shadow write into the same slot (later releases) may be executed in either order. The order is free.
+* A clone and a shadow write into the same slot may be executed in either order. The order is free.
+* A start (CLONE_CTRL, SNAP_CTRL, ACQ_CTRL) is passed to its unit as a pulse even while that unit is busy, and the operation in progress always continues. A clone start while CLONE_STATUS.BUSY is set is ignored and changes no status bit. A capture or search start while that unit is busy is rejected and sets the unit's REJECTED bit.
+* A capture started while a search runs is rejected and sets SNAP_STATUS.REJECTED, and a search started while a capture runs is rejected and sets ACQ_STATUS.REJECTED.
+* The configuration registers of the clone, snapshot and search may be written while their unit is busy. Each unit registers its configuration with the start pulse, so a later write does not change an operation in progress.
 
 Byte strobes
 ~~~~~~~~~~~~
 
 WSTRB is honoured per byte lane for RW registers and for slot context words: a lane with its strobe low keeps its old value.
+The registers of the loops and bit synchronization in the slot windows take whole words only, so a write to them with any strobe low answers SLVERR without reaching the unit.
 For W1C and WO registers a lane with its strobe low is taken as all zeros, so it clears nothing and commands nothing.
-The minimum checks of TIC_PERIOD and REC_SIZE apply to the value that results after the strobes are applied.
+The minimum checks of TIC_PERIOD and REC_SIZE and the maximum of SNAP_LENGTH apply to the value that results after the strobes are applied.
 
 Interrupts
 ----------
@@ -115,7 +123,7 @@ A mismatch that persists after STROBE_ERR is cleared keeps the flag set, so it r
      - 1
    * - 3
      - SEARCH
-     - search done (never set in this release)
+     - search done
      - 1
    * - 4
      - LATE
@@ -127,7 +135,7 @@ A mismatch that persists after STROBE_ERR is cleared keeps the flag set, so it r
      - 2
    * - 6
      - LOCK
-     - lock lost (never set in this release)
+     - lock lost for the programmed time on any slot
      - 2
    * - 8
      - STROBE
@@ -157,57 +165,55 @@ A mismatch that persists after STROBE_ERR is cleared keeps the flag set, so it r
      - EVENT_MISS
      - event missed
      - 3
+   * - 15
+     - SNAP
+     - capture done
+     - 1
+   * - 16
+     - CLONE
+     - clone done, aborted or rejected
+     - 2
+   * - 17
+     - SYNC
+     - bit synchronization or a time mark found on any slot
+     - 2
 
-Bits 7 and 15 to 31 are reserved.
+Bit 7 and bits 18 to 31 are reserved.
 
 Register map
 ------------
 
 The map is divided into regions.
-Regions marked as not built are documented so that software can be written against them, but every address in them answers SLVERR in this release.
 
 .. list-table::
    :header-rows: 1
 
    * - Base
      - Region
-     - Built
    * - 0x0000
      - global, interrupts, error counters
-     - yes
    * - 0x0100
      - digital front ends, 0x40 per antenna
-     - yes
    * - 0x0200
      - scheduler
-     - yes
    * - 0x0240
      - shadow staging
-     - yes
    * - 0x0300
      - timebase
-     - yes
    * - 0x0400
      - records
-     - yes
    * - 0x0500
      - clone
-     - no
    * - 0x0600
      - loop profiles, 0x40 per profile
-     - no
    * - 0x0800
      - bit synchronization
-     - no
    * - 0x0900
      - snapshot
-     - no
    * - 0x0A00
      - search and results
-     - no
    * - 0x1000
      - slot windows, 0x80 per slot
-     - yes
 
 Global
 ~~~~~~
@@ -274,14 +280,14 @@ Global
    * - 0x0010
      - IRQ_STATUS
      - W1C
-     - 14:0
+     - 17:0
      -
      - 0
      - sticky interrupt status, see Interrupts
    * - 0x0014
      - IRQ_ENABLE
      - RW
-     - 14:0
+     - 17:0
      -
      - 0
      - interrupt enables, same bits as IRQ_STATUS
@@ -861,11 +867,527 @@ Records
 
 A write that would leave REC_SIZE below 2 answers SLVERR.
 
+Clone
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0500
+     - CLONE_SLOTS
+     - RW
+     - 5:0
+     - SOURCE
+     - 0
+     - source slot
+   * -
+     -
+     -
+     - 13:8
+     - TARGET
+     - 0
+     - target slot
+   * -
+     -
+     -
+     - 17:16
+     - ANTENNA
+     - 0
+     - antenna of the target
+   * - 0x0504
+     - CLONE_CODE_OFFSET
+     - RW
+     - 31:0
+     -
+     - 0
+     - signed code phase offset, 2^-16 chip units
+   * - 0x0508
+     - CLONE_CARR_OFFSET
+     - RW
+     - 31:0
+     -
+     - 0
+     - signed carrier phase offset, 2^-32 cycle units
+   * - 0x050C
+     - CLONE_FREQ_OFFSET
+     - RW
+     - 31:0
+     -
+     - 0
+     - signed carrier rate offset, 2^-32 cycle per sample units
+   * - 0x0510
+     - CLONE_MODE
+     - RW
+     - 4:0
+     - INT_LEN
+     - 1
+     - initial integration length of the target
+   * -
+     -
+     -
+     - 10:8
+     - PROFILE
+     - 0
+     - loop profile of the target
+   * - 0x0514
+     - CLONE_CTRL
+     - WO
+     - 0
+     - START
+     -
+     - start the clone
+   * - 0x0518
+     - CLONE_STATUS
+     - RO
+     - 0
+     - BUSY
+     -
+     - clone in progress
+   * -
+     -
+     -
+     - 1
+     - DONE
+     -
+     - last clone completed, held until the next start
+   * -
+     -
+     -
+     - 2
+     - ABORTED
+     -
+     - last clone aborted
+   * -
+     -
+     -
+     - 3
+     - REJECTED
+     -
+     - last start rejected
+
+CLONE_SLOTS to CLONE_MODE are passed to the scheduler as ``clone_req_t`` together with the start pulse, and CLONE_STATUS shows ``clone_status_t``.
+
+Loop profiles
+~~~~~~~~~~~~~
+
+Profile p (0 to 7) has its registers at 0x0600 + 0x40p plus the offset below.
+Offsets 0x20 to 0x3C of a profile are not mapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x00
+     - LOOP_CTRL
+     - RW
+     - 1:0
+     - PLL_ORDER
+     - 2
+     - PLL order, 2 or 3
+   * -
+     -
+     -
+     - 2
+     - AMBIGUITY
+     - 0
+     - ambiguity count on
+   * -
+     -
+     -
+     - 3
+     - FLL
+     - 0
+     - FLL assistance on
+   * - 0x04
+     - LOOP_PLL_K1
+     - RW
+     - 31:0
+     -
+     - 0
+     - PLL filter coefficient 1
+   * - 0x08
+     - LOOP_PLL_K2
+     - RW
+     - 31:0
+     -
+     - 0
+     - PLL filter coefficient 2
+   * - 0x0C
+     - LOOP_PLL_K3
+     - RW
+     - 31:0
+     -
+     - 0
+     - PLL filter coefficient 3
+   * - 0x10
+     - LOOP_FLL_K1
+     - RW
+     - 31:0
+     -
+     - 0
+     - FLL filter coefficient 1
+   * - 0x14
+     - LOOP_FLL_K2
+     - RW
+     - 31:0
+     -
+     - 0
+     - FLL filter coefficient 2
+   * - 0x18
+     - LOOP_DLL_K1
+     - RW
+     - 31:0
+     -
+     - 0
+     - DLL filter coefficient
+   * - 0x1C
+     - LOOP_LOCK
+     - RW
+     - 15:0
+     - THRESHOLD
+     - 0
+     - lock detector threshold
+   * -
+     -
+     -
+     - 31:16
+     - LOSS_TIME
+     - 0
+     - time in ms before lock is declared lost
+
+A PLL_ORDER of 3 selects the third-order PLL, and any other value gives the second-order one.
+
+Bit synchronization
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0800
+     - BSYNC_CTRL
+     - RW
+     - 0
+     - AUTO
+     - 0
+     - switch a slot to its tracking mode after bit synchronization
+   * -
+     -
+     -
+     - 12:8
+     - INT_LEN
+     - 20
+     - tracking integration length in epochs
+   * -
+     -
+     -
+     - 18:16
+     - PROFILE
+     - 0
+     - tracking loop profile
+   * - 0x0804
+     - BSYNC_GPS
+     - RW
+     - 15:0
+     - THRESHOLD
+     - 0
+     - GPS bit-edge histogram threshold
+   * -
+     -
+     -
+     - 31:16
+     - MARGIN
+     - 0
+     - lead of the best bin over the next
+   * - 0x0808
+     - BSYNC_GLO
+     - RW
+     - 15:0
+     - THRESHOLD
+     - 0
+     - GLONASS meander and bit-edge threshold
+   * -
+     -
+     -
+     - 31:16
+     - MARGIN
+     - 0
+     - lead of the best bin over the next
+   * - 0x080C
+     - BSYNC_MARK
+     - RW
+     - 4:0
+     - ERRORS
+     - 0
+     - symbol errors allowed in a time mark
+
+Snapshot
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0900
+     - SNAP_CTRL
+     - WO
+     - 0
+     - START
+     -
+     - start a capture
+   * - 0x0904
+     - SNAP_SOURCE
+     - RW
+     - 1:0
+     - ANTENNA
+     - 0
+     - antenna captured
+   * -
+     -
+     -
+     - 4
+     - BAND
+     - 0
+     - band (0 GPS, 1 GLONASS)
+   * -
+     -
+     -
+     - 11:8
+     - FDMA
+     - 0
+     - signed GLONASS channel
+   * - 0x0908
+     - SNAP_LENGTH
+     - RW
+     - 16:0
+     - VALUE
+     - 65,536
+     - samples to capture, at most 65,536
+   * - 0x090C
+     - SNAP_RATE
+     - RW
+     - 0
+     - HALF
+     - 0
+     - 1.022 Msps instead of 2.046 Msps
+   * - 0x0910
+     - SNAP_START_LO
+     - RO
+     - 31:0
+     -
+     -
+     - input sample of the first captured sample, low half
+   * - 0x0914
+     - SNAP_START_HI
+     - RO
+     - 31:0
+     -
+     -
+     - high half
+   * - 0x0918
+     - SNAP_PHASE
+     - RO
+     - 31:0
+     -
+     -
+     - resampler phase at the first captured sample
+   * - 0x091C
+     - SNAP_STATUS
+     - RO
+     - 0
+     - BUSY
+     -
+     - capture in progress
+   * -
+     -
+     -
+     - 1
+     - DONE
+     -
+     - last capture completed
+   * -
+     -
+     -
+     - 2
+     - REJECTED
+     -
+     - last start rejected
+
+A write that would leave SNAP_LENGTH above 65,536 answers SLVERR.
+SNAP_START_LO, SNAP_START_HI and SNAP_PHASE describe the last completed capture.
+
+Search and results
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0A00
+     - ACQ_CTRL
+     - WO
+     - 0
+     - START
+     -
+     - start a search
+   * - 0x0A04
+     - ACQ_SIGNAL
+     - RW
+     - 5:0
+     - PRN
+     - 0
+     - PRN searched
+   * -
+     -
+     -
+     - 8
+     - BAND
+     - 0
+     - band (0 GPS, 1 GLONASS)
+   * - 0x0A08
+     - ACQ_LAGS
+     - RW
+     - 7:0
+     - FIRST
+     - 0
+     - first group of 128 lags
+   * -
+     -
+     -
+     - 23:16
+     - COUNT
+     - 0
+     - groups searched
+   * - 0x0A0C
+     - ACQ_BINS
+     - RW
+     - 15:0
+     - FIRST
+     - 0
+     - signed first Doppler bin
+   * -
+     -
+     -
+     - 23:16
+     - COUNT
+     - 0
+     - bins searched
+   * - 0x0A10
+     - ACQ_BIN_SPACING
+     - RW
+     - 31:0
+     -
+     - 0
+     - bin spacing in carrier rate units
+   * - 0x0A14
+     - ACQ_INTEGRATION
+     - RW
+     - 3:0
+     - COHERENT
+     - 1
+     - coherent length, 1 to 10 ms
+   * -
+     -
+     -
+     - 15:8
+     - NONCOHERENT
+     - 1
+     - noncoherent sums
+   * - 0x0A18
+     - ACQ_STATUS
+     - RO
+     - 0
+     - BUSY
+     -
+     - search in progress
+   * -
+     -
+     -
+     - 1
+     - DONE
+     -
+     - last search completed
+   * -
+     -
+     -
+     - 2
+     - REJECTED
+     -
+     - last start rejected
+   * - 0x0B00 + 0x10k
+     - ACQ_RESULT_POWER[k]
+     - RO
+     - 31:0
+     -
+     -
+     - power of the k-th strongest cell (k = 0 to 3)
+   * - 0x0B04 + 0x10k
+     - ACQ_RESULT_CELL[k]
+     - RO
+     - 15:0
+     - LAG
+     -
+     - lag of that cell in half chips
+   * -
+     -
+     -
+     - 23:16
+     - BIN
+     -
+     - signed Doppler bin of that cell
+   * - 0x0B40
+     - ACQ_NOISE_SUM
+     - RO
+     - 31:0
+     -
+     -
+     - noise floor sum
+   * - 0x0B44
+     - ACQ_NOISE_COUNT
+     - RO
+     - 31:0
+     -
+     -
+     - cells in the noise floor sum
+
+The results and the noise floor describe the last completed search.
+
 Slot windows
 ~~~~~~~~~~~~
 
 Slot s (0 to 47) has its window at 0x1000 + 0x80s.
-Offsets 0x4C to 0x7C and addresses from 0x2800 up are not mapped.
+Offset 0x4C and addresses from 0x2800 up are not mapped.
 
 .. list-table::
    :header-rows: 1
@@ -894,6 +1416,14 @@ Offsets 0x4C to 0x7C and addresses from 0x2800 up are not mapped.
      - FLAGS
      - W1C
      - sticky slot flags
+   * - 0x50 + 4w
+     - loop word w (0 to 7)
+     - RO, W1C, WC
+     - per-slot lock, C/N0 and discriminator state of the loops
+   * - 0x70 + 4w
+     - bit synchronization word w (0 to 3)
+     - RO
+     - per-slot state of bit synchronization
 
 The context words are numbered 0 PARAM, 1 CARR, 2 RATES, 3 CODE, 4 CTRL, 5 RATE_A, 6 RATE_B and 7 MODE, and their fields are defined in the tracking path specification.
 Every word can be read at any time, and a read returns the word as it is in the context memory.
@@ -1063,279 +1593,6 @@ A disable is never refused.
 
 A 1 written to a FLAGS bit sends the scheduler a one-cycle clear for that slot and flag on the cycle that BVALID is first asserted.
 
-Regions not built in this release
----------------------------------
-
-The registers below belong to units of later releases.
-Every address from 0x0500 to 0x0BFF answers SLVERR in this release, for reads and writes alike.
-
-Clone
-~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Type
-     - Bits
-     - Field
-     - Description
-   * - 0x0500
-     - CLONE_SLOTS
-     - RW
-     - 5:0, 13:8, 17:16
-     - SOURCE, TARGET, ANTENNA
-     - source slot, target slot, target antenna
-   * - 0x0504
-     - CLONE_CODE_OFFSET
-     - RW
-     - 31:0
-     -
-     - signed code phase offset, 2^-16 chip units
-   * - 0x0508
-     - CLONE_CARR_OFFSET
-     - RW
-     - 31:0
-     -
-     - signed carrier phase offset, 2^-32 cycle units
-   * - 0x050C
-     - CLONE_FREQ_OFFSET
-     - RW
-     - 31:0
-     -
-     - signed carrier rate offset, 2^-32 cycle per sample units
-   * - 0x0510
-     - CLONE_MODE
-     - RW
-     - 4:0, 10:8
-     - INT_LEN, PROFILE
-     - initial integration length (reset 1) and loop profile of the target
-   * - 0x0514
-     - CLONE_CTRL
-     - WO
-     - 0
-     - START
-     - start the clone
-   * - 0x0518
-     - CLONE_STATUS
-     - RO
-     - 0, 1, 2, 3
-     - BUSY, DONE, ABORTED, REJECTED
-     - clone progress and outcome
-
-Loop profiles
-~~~~~~~~~~~~~
-
-Profile p (0 to 7) has its registers at 0x0600 + 0x40p plus the offset below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Type
-     - Bits
-     - Field
-     - Description
-   * - 0x00
-     - LOOP_CTRL
-     - RW
-     - 1:0, 2, 3
-     - PLL_ORDER, AMBIGUITY, FLL
-     - PLL order (2 or 3), ambiguity count on, FLL assistance on
-   * - 0x04 to 0x0C
-     - LOOP_PLL_K1 to K3
-     - RW
-     - 31:0
-     -
-     - PLL filter coefficients
-   * - 0x10, 0x14
-     - LOOP_FLL_K1, K2
-     - RW
-     - 31:0
-     -
-     - FLL filter coefficients
-   * - 0x18
-     - LOOP_DLL_K1
-     - RW
-     - 31:0
-     -
-     - DLL filter coefficient
-   * - 0x1C
-     - LOOP_LOCK
-     - RW
-     - 15:0, 31:16
-     - THRESHOLD, LOSS_TIME
-     - lock detector threshold, time in ms before lock is declared lost
-
-Bit synchronization
-~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Type
-     - Bits
-     - Field
-     - Description
-   * - 0x0800
-     - BSYNC_CTRL
-     - RW
-     - 0, 12:8
-     - AUTO, INT_LEN
-     - automatic alignment on, tracking integration length (reset 20)
-   * - 0x0804
-     - BSYNC_GPS
-     - RW
-     - 15:0, 31:16
-     - THRESHOLD, MARGIN
-     - GPS bit-edge histogram threshold and lead over the next bin
-   * - 0x0808
-     - BSYNC_GLO
-     - RW
-     - 15:0, 31:16
-     - THRESHOLD, MARGIN
-     - GLONASS meander and bit-edge threshold and margin
-   * - 0x080C
-     - BSYNC_MARK
-     - RW
-     - 4:0
-     - ERRORS
-     - symbol errors allowed in a time mark
-
-Snapshot
-~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Type
-     - Bits
-     - Field
-     - Description
-   * - 0x0900
-     - SNAP_CTRL
-     - WO
-     - 0
-     - START
-     - start a capture
-   * - 0x0904
-     - SNAP_SOURCE
-     - RW
-     - 1:0, 4, 11:8
-     - ANTENNA, BAND, FDMA
-     - antenna, band and signed GLONASS channel
-   * - 0x0908
-     - SNAP_LENGTH
-     - RW
-     - 16:0
-     - VALUE
-     - samples to capture, at most 65,536
-   * - 0x090C
-     - SNAP_RATE
-     - RW
-     - 0
-     - HALF
-     - 1.022 Msps instead of 2.046 Msps
-   * - 0x0910, 0x0914
-     - SNAP_START_LO, HI
-     - RO
-     - 31:0
-     -
-     - input sample of the first captured sample
-   * - 0x0918
-     - SNAP_PHASE
-     - RO
-     - 31:0
-     -
-     - resampler phase at the first captured sample
-   * - 0x091C
-     - SNAP_STATUS
-     - RO
-     - 0, 1, 2
-     - BUSY, DONE, REJECTED
-     - capture progress and outcome
-
-Search and results
-~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Type
-     - Bits
-     - Field
-     - Description
-   * - 0x0A00
-     - ACQ_CTRL
-     - WO
-     - 0
-     - START
-     - start a search
-   * - 0x0A04
-     - ACQ_SIGNAL
-     - RW
-     - 5:0, 8
-     - PRN, BAND
-     - PRN and band searched
-   * - 0x0A08
-     - ACQ_LAGS
-     - RW
-     - 7:0, 23:16
-     - FIRST, COUNT
-     - first group of 128 lags and group count
-   * - 0x0A0C
-     - ACQ_BINS
-     - RW
-     - 15:0, 23:16
-     - FIRST, COUNT
-     - signed first Doppler bin and bin count
-   * - 0x0A10
-     - ACQ_BIN_SPACING
-     - RW
-     - 31:0
-     -
-     - bin spacing in carrier rate units
-   * - 0x0A14
-     - ACQ_INTEGRATION
-     - RW
-     - 3:0, 15:8
-     - COHERENT, NONCOHERENT
-     - coherent length (1 to 10 ms) and noncoherent count
-   * - 0x0A18
-     - ACQ_STATUS
-     - RO
-     - 0, 1, 2
-     - BUSY, DONE, REJECTED
-     - search progress and outcome
-   * - 0x0B00 + 0x10k
-     - ACQ_RESULT_POWER[k]
-     - RO
-     - 31:0
-     -
-     - power of the k-th strongest cell (k = 0 to 3)
-   * - 0x0B04 + 0x10k
-     - ACQ_RESULT_CELL[k]
-     - RO
-     - 15:0, 23:16
-     - LAG, BIN
-     - lag and bin of that cell
-   * - 0x0B40
-     - ACQ_NOISE_SUM
-     - RO
-     - 31:0
-     -
-     - noise floor sum
-   * - 0x0B44
-     - ACQ_NOISE_COUNT
-     - RO
-     - 31:0
-     -
-     - cells in the noise floor sum
+An access to offsets 0x50 to 0x7C reaches the owning unit as ``unit_req_t`` with the slot, the word index w and, for a write, the data.
+The unit decides which words exist, which are writable and when it refuses an access, and a refusal answers SLVERR.
+The contents of these words are defined with the loops and with bit synchronization.

@@ -122,8 +122,9 @@ Pulses shorter than two cycles may be lost.
 
 Each input has a queue of four tags.
 A detected edge with a full queue is missed: the saturating 16-bit ``status_o.event_missed`` counter of the input increments and ``event_missed_o`` is asserted for one cycle.
-``event_o`` is asserted for one cycle when an edge is queued.
-Both pulses are the OR over the inputs.
+``event_missed_o`` gives one pulse per missed edge. When both inputs miss in the same cycle, the first pulse is asserted in that cycle and the second follows in a later cycle.
+Missed edges that have not been pulsed yet are held in a 17-bit count that saturates, which can happen only with edges on both inputs at nearly every cycle.
+``event_o`` is asserted for one cycle when an edge is queued, on either input or both.
 Each queued tag becomes one event record, in order per input, and the two inputs take turns.
 
 Records

@@ -58,12 +58,66 @@ localparam bit [15:0] R_REC_COAL_TIMEOUT = lmk_reg_pkg::ADDR_REC_COAL_TIMEOUT;
 localparam bit [15:0] R_REC_NEXT_SEQ = lmk_reg_pkg::ADDR_REC_NEXT_SEQ;
 localparam bit [15:0] R_REC_DROPS = lmk_reg_pkg::REC_DROPS_BASE;
 
+// CLONE
+localparam bit [15:0] R_CLONE_SLOTS = lmk_reg_pkg::ADDR_CLONE_SLOTS;
+localparam bit [15:0] R_CLONE_CODE_OFFSET = lmk_reg_pkg::ADDR_CLONE_CODE_OFFSET;
+localparam bit [15:0] R_CLONE_CARR_OFFSET = lmk_reg_pkg::ADDR_CLONE_CARR_OFFSET;
+localparam bit [15:0] R_CLONE_FREQ_OFFSET = lmk_reg_pkg::ADDR_CLONE_FREQ_OFFSET;
+localparam bit [15:0] R_CLONE_MODE = lmk_reg_pkg::ADDR_CLONE_MODE;
+localparam bit [15:0] R_CLONE_CTRL = lmk_reg_pkg::ADDR_CLONE_CTRL;
+localparam bit [15:0] R_CLONE_STATUS = lmk_reg_pkg::ADDR_CLONE_STATUS;
+
+// LOOP PROFILES, OFFSETS FROM THE PROFILE BASE
+localparam bit [15:0] R_LOOP_PROFILE_BASE = lmk_reg_pkg::LOOP_PROFILE_BASE;
+localparam bit [15:0] R_LOOP_PROFILE_STRIDE = lmk_reg_pkg::LOOP_PROFILE_STRIDE;
+localparam bit [15:0] R_LOOP_CTRL = lmk_reg_pkg::ADDR_LOOP_CTRL;
+localparam bit [15:0] R_LOOP_PLL_K1 = lmk_reg_pkg::ADDR_LOOP_PLL_K1;
+localparam bit [15:0] R_LOOP_PLL_K2 = lmk_reg_pkg::ADDR_LOOP_PLL_K2;
+localparam bit [15:0] R_LOOP_PLL_K3 = lmk_reg_pkg::ADDR_LOOP_PLL_K3;
+localparam bit [15:0] R_LOOP_FLL_K1 = lmk_reg_pkg::ADDR_LOOP_FLL_K1;
+localparam bit [15:0] R_LOOP_FLL_K2 = lmk_reg_pkg::ADDR_LOOP_FLL_K2;
+localparam bit [15:0] R_LOOP_DLL_K1 = lmk_reg_pkg::ADDR_LOOP_DLL_K1;
+localparam bit [15:0] R_LOOP_LOCK = lmk_reg_pkg::ADDR_LOOP_LOCK;
+
+// BIT SYNCHRONIZATION
+localparam bit [15:0] R_BSYNC_CTRL = lmk_reg_pkg::ADDR_BSYNC_CTRL;
+localparam bit [15:0] R_BSYNC_GPS = lmk_reg_pkg::ADDR_BSYNC_GPS;
+localparam bit [15:0] R_BSYNC_GLO = lmk_reg_pkg::ADDR_BSYNC_GLO;
+localparam bit [15:0] R_BSYNC_MARK = lmk_reg_pkg::ADDR_BSYNC_MARK;
+
+// SNAPSHOT
+localparam bit [15:0] R_SNAP_CTRL = lmk_reg_pkg::ADDR_SNAP_CTRL;
+localparam bit [15:0] R_SNAP_SOURCE = lmk_reg_pkg::ADDR_SNAP_SOURCE;
+localparam bit [15:0] R_SNAP_LENGTH = lmk_reg_pkg::ADDR_SNAP_LENGTH;
+localparam bit [15:0] R_SNAP_RATE = lmk_reg_pkg::ADDR_SNAP_RATE;
+localparam bit [15:0] R_SNAP_START_LO = lmk_reg_pkg::ADDR_SNAP_START_LO;
+localparam bit [15:0] R_SNAP_START_HI = lmk_reg_pkg::ADDR_SNAP_START_HI;
+localparam bit [15:0] R_SNAP_PHASE = lmk_reg_pkg::ADDR_SNAP_PHASE;
+localparam bit [15:0] R_SNAP_STATUS = lmk_reg_pkg::ADDR_SNAP_STATUS;
+
+// SEARCH AND RESULTS
+localparam bit [15:0] R_ACQ_CTRL = lmk_reg_pkg::ADDR_ACQ_CTRL;
+localparam bit [15:0] R_ACQ_SIGNAL = lmk_reg_pkg::ADDR_ACQ_SIGNAL;
+localparam bit [15:0] R_ACQ_LAGS = lmk_reg_pkg::ADDR_ACQ_LAGS;
+localparam bit [15:0] R_ACQ_BINS = lmk_reg_pkg::ADDR_ACQ_BINS;
+localparam bit [15:0] R_ACQ_BIN_SPACING = lmk_reg_pkg::ADDR_ACQ_BIN_SPACING;
+localparam bit [15:0] R_ACQ_INTEGRATION = lmk_reg_pkg::ADDR_ACQ_INTEGRATION;
+localparam bit [15:0] R_ACQ_STATUS = lmk_reg_pkg::ADDR_ACQ_STATUS;
+localparam bit [15:0] R_ACQ_RESULT_BASE = lmk_reg_pkg::ACQ_RESULT_BASE;
+localparam bit [15:0] R_ACQ_RESULT_STRIDE = lmk_reg_pkg::ACQ_RESULT_STRIDE;
+localparam bit [15:0] R_ACQ_RESULT_POWER = lmk_reg_pkg::ADDR_ACQ_RESULT_POWER;
+localparam bit [15:0] R_ACQ_RESULT_CELL = lmk_reg_pkg::ADDR_ACQ_RESULT_CELL;
+localparam bit [15:0] R_ACQ_NOISE_SUM = lmk_reg_pkg::ADDR_ACQ_NOISE_SUM;
+localparam bit [15:0] R_ACQ_NOISE_COUNT = lmk_reg_pkg::ADDR_ACQ_NOISE_COUNT;
+
 // SLOTS
 localparam bit [15:0] R_SLOT_BASE = lmk_reg_pkg::SLOT_BASE;
 localparam bit [15:0] R_SLOT_STRIDE = lmk_reg_pkg::SLOT_STRIDE;
 localparam bit [15:0] R_SLOT_CTRL = lmk_reg_pkg::ADDR_SLOT_CTRL;
 localparam bit [15:0] R_SLOT_STATUS = lmk_reg_pkg::ADDR_SLOT_STATUS;
 localparam bit [15:0] R_SLOT_FLAGS = lmk_reg_pkg::ADDR_SLOT_FLAGS;
+localparam bit [15:0] R_SLOT_LOOP = lmk_reg_pkg::ADDR_SLOT_LOOP;
+localparam bit [15:0] R_SLOT_BSYNC = lmk_reg_pkg::ADDR_SLOT_BSYNC;
 
 localparam bit [1:0] RESP_OKAY = lmk_reg_pkg::RESP_OKAY;
 localparam bit [1:0] RESP_SLVERR = lmk_reg_pkg::RESP_SLVERR;

@@ -30,9 +30,10 @@ class lmk_reg_entry;
   bit [31:0] mask;     // RW bits, or W1C bits
   bit        check;    // reset value is fixed
   bit [31:0] minimum;  // RW value below this answers SLVERR
+  bit [31:0] maximum;  // RW value above this answers SLVERR
 
   function new(bit [15:0] addr, string name, string access, bit [31:0] reset, bit [31:0] mask,
-               bit check = 1'b1, bit [31:0] minimum = 0);
+               bit check = 1'b1, bit [31:0] minimum = 0, bit [31:0] maximum = '1);
     this.addr = addr;
     this.name = name;
     this.access = access;
@@ -40,6 +41,11 @@ class lmk_reg_entry;
     this.mask = mask;
     this.check = check;
     this.minimum = minimum;
+    this.maximum = maximum;
+  endfunction
+
+  function bit allowed(bit [31:0] value);
+    return value >= minimum && value <= maximum;
   endfunction
 endclass
 
@@ -66,6 +72,7 @@ class lmk_sys_tests;
       "sys_strobe_mismatch": sys_strobe_mismatch(env);
       "sys_random_start": sys_random_start(env);
       "sys_slot_window_b2b": sys_slot_window_b2b(env);
+      "sys_slot_unit_words": sys_slot_unit_words(env);
       "sys_irq_set_clear": sys_irq_set_clear(env);
       "sys_rec_restart_drop": sys_rec_restart_drop(env);
 `ifndef LMK_NO_TRACK
@@ -79,8 +86,9 @@ class lmk_sys_tests;
   // HELPERS
   static function void add(ref lmk_reg_entry regs[$], input bit [15:0] addr, input string name,
                            input string access, input bit [31:0] reset, input bit [31:0] mask,
-                           input bit check = 1'b1, input bit [31:0] minimum = 0);
-    lmk_reg_entry entry = new(addr, name, access, reset, mask, check, minimum);
+                           input bit check = 1'b1, input bit [31:0] minimum = 0,
+                           input bit [31:0] maximum = '1);
+    lmk_reg_entry entry = new(addr, name, access, reset, mask, check, minimum, maximum);
     regs.push_back(entry);
   endfunction
 
@@ -90,8 +98,8 @@ class lmk_sys_tests;
     add(regs, R_VERSION, "VERSION", "RO", 32'h00010000, 0);
     add(regs, R_FE_CTRL, "FE_CTRL", "RW", 0, 32'h3F);
     add(regs, R_STATUS, "STATUS", "RO", 32'h5, 0);
-    add(regs, R_IRQ_STATUS, "IRQ_STATUS", "W1C", 0, 32'h7F7F);
-    add(regs, R_IRQ_ENABLE, "IRQ_ENABLE", "RW", 0, 32'h7F7F);
+    add(regs, R_IRQ_STATUS, "IRQ_STATUS", "W1C", 0, 32'h3FF7F);
+    add(regs, R_IRQ_ENABLE, "IRQ_ENABLE", "RW", 0, 32'h3FF7F);
     add(regs, R_IRQ_LINES, "IRQ_LINES", "RO", 0, 0);
     add(regs, R_STROBE_ERR, "STROBE_ERR", "W1C", 0, 32'hF);
     add(regs, R_CTX_CORRECTED, "CTX_CORRECTED", "RO", 0, 0);
@@ -149,11 +157,58 @@ class lmk_sys_tests;
     add(regs, R_REC_NEXT_SEQ, "REC_NEXT_SEQ", "RO", 0, 0);
     for (int t = 0; t < 8; t++)
       add(regs, R_REC_DROPS + 16'(4 * t), $sformatf("REC_DROPS%0d", t), "RO", 0, 0);
+    add(regs, R_CLONE_SLOTS, "CLONE_SLOTS", "RW", 0, 32'h33F3F);
+    add(regs, R_CLONE_CODE_OFFSET, "CLONE_CODE_OFFSET", "RW", 0, '1);
+    add(regs, R_CLONE_CARR_OFFSET, "CLONE_CARR_OFFSET", "RW", 0, '1);
+    add(regs, R_CLONE_FREQ_OFFSET, "CLONE_FREQ_OFFSET", "RW", 0, '1);
+    add(regs, R_CLONE_MODE, "CLONE_MODE", "RW", 1, 32'h71F);
+    add(regs, R_CLONE_STATUS, "CLONE_STATUS", "RO", 0, 0);
+    for (int p = 0; p < 8; p++) begin
+      bit [15:0] profile = 16'(32'(R_LOOP_PROFILE_BASE) + 32'(R_LOOP_PROFILE_STRIDE) * p);
+      add(regs, profile + R_LOOP_CTRL, $sformatf("LOOP_CTRL%0d", p), "RW", 2, 32'hF);
+      add(regs, profile + R_LOOP_PLL_K1, $sformatf("LOOP_PLL_K1_%0d", p), "RW", 0, '1);
+      add(regs, profile + R_LOOP_PLL_K2, $sformatf("LOOP_PLL_K2_%0d", p), "RW", 0, '1);
+      add(regs, profile + R_LOOP_PLL_K3, $sformatf("LOOP_PLL_K3_%0d", p), "RW", 0, '1);
+      add(regs, profile + R_LOOP_FLL_K1, $sformatf("LOOP_FLL_K1_%0d", p), "RW", 0, '1);
+      add(regs, profile + R_LOOP_FLL_K2, $sformatf("LOOP_FLL_K2_%0d", p), "RW", 0, '1);
+      add(regs, profile + R_LOOP_DLL_K1, $sformatf("LOOP_DLL_K1_%0d", p), "RW", 0, '1);
+      add(regs, profile + R_LOOP_LOCK, $sformatf("LOOP_LOCK%0d", p), "RW", 0, '1);
+    end
+    add(regs, R_BSYNC_CTRL, "BSYNC_CTRL", "RW", 32'h1400, 32'h71F01);
+    add(regs, R_BSYNC_GPS, "BSYNC_GPS", "RW", 0, '1);
+    add(regs, R_BSYNC_GLO, "BSYNC_GLO", "RW", 0, '1);
+    add(regs, R_BSYNC_MARK, "BSYNC_MARK", "RW", 0, 32'h1F);
+    add(regs, R_SNAP_SOURCE, "SNAP_SOURCE", "RW", 0, 32'hF13);
+    add(regs, R_SNAP_LENGTH, "SNAP_LENGTH", "RW", 65536, 32'h1FFFF, 1'b1, 0, 65536);
+    add(regs, R_SNAP_RATE, "SNAP_RATE", "RW", 0, 32'h1);
+    add(regs, R_SNAP_START_LO, "SNAP_START_LO", "RO", 0, 0);
+    add(regs, R_SNAP_START_HI, "SNAP_START_HI", "RO", 0, 0);
+    add(regs, R_SNAP_PHASE, "SNAP_PHASE", "RO", 0, 0);
+    add(regs, R_SNAP_STATUS, "SNAP_STATUS", "RO", 0, 0);
+    add(regs, R_ACQ_SIGNAL, "ACQ_SIGNAL", "RW", 0, 32'h13F);
+    add(regs, R_ACQ_LAGS, "ACQ_LAGS", "RW", 0, 32'hFF00FF);
+    add(regs, R_ACQ_BINS, "ACQ_BINS", "RW", 0, 32'hFFFFFF);
+    add(regs, R_ACQ_BIN_SPACING, "ACQ_BIN_SPACING", "RW", 0, '1);
+    add(regs, R_ACQ_INTEGRATION, "ACQ_INTEGRATION", "RW", 32'h101, 32'hFF0F);
+    add(regs, R_ACQ_STATUS, "ACQ_STATUS", "RO", 0, 0);
+    for (int k = 0; k < 4; k++) begin
+      bit [15:0] result = 16'(32'(R_ACQ_RESULT_BASE) + 32'(R_ACQ_RESULT_STRIDE) * k);
+      add(regs, result + R_ACQ_RESULT_POWER, $sformatf("ACQ_RESULT_POWER%0d", k), "RO", 0, 0);
+      add(regs, result + R_ACQ_RESULT_CELL, $sformatf("ACQ_RESULT_CELL%0d", k), "RO", 0, 0);
+    end
+    add(regs, R_ACQ_NOISE_SUM, "ACQ_NOISE_SUM", "RO", 0, 0);
+    add(regs, R_ACQ_NOISE_COUNT, "ACQ_NOISE_COUNT", "RO", 0, 0);
+  endfunction
+
+  // Commands, which read as 0
+  static function bit command(bit [15:0] addr);
+    return addr == R_CLONE_CTRL || addr == R_SNAP_CTRL || addr == R_ACQ_CTRL;
   endfunction
 
   static function bit mapped(bit [15:0] addr);
     lmk_reg_entry regs[$];
-    if (addr >= 16'h1000 && addr < 16'h2800) return (addr & 16'h7F) <= 16'h48;
+    if (addr >= 16'h1000 && addr < 16'h2800) return (addr & 16'h7F) != 16'h4C;
+    if (command(addr)) return 1'b1;
     register_table(regs);
     foreach (regs[k]) if (regs[k].addr == addr) return 1'b1;
     return 1'b0;
@@ -221,6 +276,7 @@ class lmk_sys_tests;
     bit [31:0] data;
     bit [1:0] resp;
     bit [15:0] holes[$];
+    bit [15:0] commands[3] = '{R_CLONE_CTRL, R_SNAP_CTRL, R_ACQ_CTRL};
 
     env.max_cycles = 400_000;
     bring_up(env);
@@ -254,9 +310,16 @@ class lmk_sys_tests;
         expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
         expect_read(env, regs[k].addr, 0, {regs[k].name, " after W1C of ones"});
       end
-      if (regs[k].access == "RW") begin
+      if (regs[k].access == "RW" && regs[k].allowed(regs[k].mask)) begin
         expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
         expect_read(env, regs[k].addr, regs[k].mask, {regs[k].name, " after writing ones"});
+        expect_write(env, regs[k].addr, regs[k].reset, RESP_OKAY, regs[k].name);
+      end else if (regs[k].access == "RW") begin
+        expect_write(env, regs[k].addr, '1, RESP_SLVERR, regs[k].name);
+        expect_read(env, regs[k].addr, regs[k].reset, {regs[k].name, " after a refused write"});
+        expect_write(env, regs[k].addr, regs[k].maximum, RESP_OKAY, {regs[k].name, " at its maximum"});
+        expect_read(env, regs[k].addr, regs[k].maximum, {regs[k].name, " at its maximum"});
+        expect_write(env, regs[k].addr, regs[k].maximum + 1, RESP_SLVERR, {regs[k].name, " above its maximum"});
         expect_write(env, regs[k].addr, regs[k].reset, RESP_OKAY, regs[k].name);
       end
     end
@@ -264,6 +327,12 @@ class lmk_sys_tests;
     // WO bits read 0
     expect_read(env, R_TIC_CTRL, 0, "TIC_CTRL request bit");
     expect_read(env, R_REC_CTRL, 0, "REC_CTRL restart bit");
+    foreach (commands[k]) begin
+      bit [15:0] addr = commands[k];
+      expect_write(env, addr, 32'hFFFF_FFFE, RESP_OKAY, "command without START");
+      expect_write(env, addr, 32'h1, RESP_OKAY, "START with lane 0 off", 4'b1110);
+      expect_read(env, addr, 0, "command register");
+    end
     for (int s = 0; s < 48; s += 47) expect_read(env, env.host.slot_addr(s, 32'h40), 0, "slot CTRL");
 
     // Slot windows after initialization
@@ -290,13 +359,29 @@ class lmk_sys_tests;
     expect_write(env, env.host.slot_addr(3, 32'h48), 32'h8, RESP_OKAY, "FLAGS clear");
     expect_read(env, env.host.slot_addr(3, 32'h48), 32'h0, "FLAGS after W1C");
 
+    // Words of the loops and bit synchronization take whole words, so a strobe low is refused
+    // before the access reaches the unit
+    for (int w = 0; w < 12; w++) begin
+      bit [15:0] offset = (w < 8) ? R_SLOT_LOOP + 16'(4 * w) : R_SLOT_BSYNC + 16'(4 * (w - 8));
+      expect_write(env, env.host.slot_addr(5, offset), 32'h1, RESP_SLVERR, "unit word with a lane off",
+                   4'($urandom_range(14)));
+      lmk_check(env.axil.last_b_cycle == (env.axil.last_aw_cycle > env.axil.last_w_cycle ?
+                                          env.axil.last_aw_cycle : env.axil.last_w_cycle) + 2,
+                "refused unit word write not answered two cycles after its last handshake");
+    end
+
     // Unmapped, misaligned and not built
     holes = '{16'h001C, 16'h0024, 16'h003C, 16'h0050, 16'h00FC, 16'h0134, 16'h01FC, 16'h020C,
               16'h023C, 16'h0258, 16'h02FC, 16'h0338, 16'h033C, 16'h034C, 16'h03FC, 16'h0424,
-              16'h043C, 16'h0460, 16'h04FC, 16'h0500, 16'h0514, 16'h0600, 16'h0800, 16'h0900,
-              16'h0A00, 16'h0B00, 16'h0B44, 16'h0BFC, 16'h0C00, 16'h0FFC, 16'h104C, 16'h107C,
-              16'h17CC, 16'h2800, 16'h8000, 16'hFFFC};
-    for (int k = 0; k < 24; k++) holes.push_back(16'h0500 + 16'($urandom_range(16'h01BF)) * 4);
+              16'h043C, 16'h0460, 16'h04FC, 16'h051C, 16'h05FC, 16'h0620, 16'h063C, 16'h07E0,
+              16'h07FC, 16'h0810, 16'h08FC, 16'h0920, 16'h09FC, 16'h0A1C, 16'h0AFC, 16'h0B08,
+              16'h0B0C, 16'h0B48, 16'h0BFC, 16'h0C00, 16'h0FFC, 16'h104C, 16'h17CC, 16'h2800,
+              16'h8000, 16'hFFFC};
+    foreach (holes[k]) lmk_check(!mapped(holes[k]), $sformatf("hole %h is in the register table", holes[k]));
+    while (holes.size() < 72) begin
+      bit [15:0] addr = 16'h0500 + 16'($urandom_range(16'h01BF)) * 4;
+      if (!mapped(addr)) holes.push_back(addr);
+    end
     foreach (holes[k]) begin
       env.axil.read(holes[k], data, resp);
       lmk_check(resp == RESP_SLVERR, $sformatf("read of unmapped %h answered %0d", holes[k], resp));
@@ -340,11 +425,13 @@ class lmk_sys_tests;
       bit [31:0] value = $urandom;
       bit [3:0] strb = 4'($urandom_range(15));
       bit [31:0] lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-      bit [31:0] next = ((shadow[entry.addr] & ~lanes) | (value & lanes)) & entry.mask;
-      bit [1:0] want = (next < entry.minimum) ? RESP_SLVERR : RESP_OKAY;
+      bit [31:0] next;
+      bit [1:0] want;
       if ($urandom_range(3) == 32'd0 && entry.minimum > 0) value = $urandom_range(entry.minimum);
+      if ($urandom_range(3) == 32'd0 && entry.maximum != '1)
+        value = $urandom_range(entry.maximum + 1, entry.maximum - 1);
       next = ((shadow[entry.addr] & ~lanes) | (value & lanes)) & entry.mask;
-      want = (next < entry.minimum) ? RESP_SLVERR : RESP_OKAY;
+      want = entry.allowed(next) ? RESP_OKAY : RESP_SLVERR;
       expect_write(env, entry.addr, value, want, entry.name, strb);
       if (want == RESP_OKAY) shadow[entry.addr] = next;
       if ($urandom_range(1) == 32'd1) begin
@@ -366,6 +453,7 @@ class lmk_sys_tests;
         bit [1:0] wresp;
         bit [1:0] rresp;
         longint unsigned write_ready;
+        if (value > entry.maximum) value = entry.maximum;
         fork
           env.axil.write(entry.addr, value, wresp);
           env.axil.read(entry.addr, data, rresp);
@@ -1059,13 +1147,21 @@ class lmk_sys_tests;
                                                       seen[0], seen[1]));
     check_order(recs, "events");
 
-    // Tag queue limit: an edge on each input every second cycle outruns the record intake
+    // Tag queue limit: an edge on each input every second cycle outruns the record intake, and
+    // both inputs miss in the same cycles
     env.host.write(R_EVENT_CTRL, 32'h000000F3);
     begin
       int unsigned missed;
+      int unsigned missed_input[2];
       int unsigned events;
       int unsigned pulses;
+      int unsigned errors;
+      longint unsigned storm_sample;
+      longint unsigned drain_sample;
+      longint unsigned event_time;
+      longint unsigned error_time;
       lmk_record extra[$];
+      storm_sample = log.sample_count(env.cycle());
       for (int k = 0; k < 20; k++) begin
         @(posedge env.tb.clk);
         env.tb.events <= ~env.tb.events;
@@ -1075,22 +1171,44 @@ class lmk_sys_tests;
         env.wait_cycles(100);
         env.host.drain(extra);
       end
+      drain_sample = log.sample_count(env.cycle());
       env.axil.read(R_EVENT0_MISSED, data, resp);
-      missed = data;
+      missed_input[0] = data;
       env.axil.read(R_EVENT1_MISSED, data, resp);
-      missed += data;
+      missed_input[1] = data;
+      missed = missed_input[0] + missed_input[1];
+
+      // An error record carries the sample counter of the cycle the intake raised it, so it is
+      // no earlier than the tag of any event record numbered before it
+      event_time = storm_sample;
+      error_time = storm_sample;
       foreach (extra[k]) begin
-        if (extra[k].type_ == REC_EVENT) events++;
-        else if (extra[k].type_ == REC_ERROR && extra[k].aux == ERR_EVENT_MISSED) pulses += extra[k].word[0];
-        else lmk_fail($sformatf("unexpected record %s", extra[k].sprint()));
+        if (extra[k].type_ == REC_EVENT) begin
+          events++;
+          if (64'(extra[k].time_) > event_time) event_time = 64'(extra[k].time_);
+        end else if (extra[k].type_ == REC_ERROR && extra[k].aux == ERR_EVENT_MISSED) begin
+          errors++;
+          pulses += extra[k].word[0];
+          lmk_check(64'(extra[k].time_) >= event_time && 64'(extra[k].time_) >= error_time &&
+                    64'(extra[k].time_) <= drain_sample,
+                    $sformatf("error record time %0d, expected from %0d (last event tag or error) to %0d",
+                              extra[k].time_, (event_time > error_time) ? event_time : error_time,
+                              drain_sample));
+          error_time = 64'(extra[k].time_);
+        end else begin
+          lmk_fail($sformatf("unexpected record %s", extra[k].sprint()));
+        end
       end
       check_order(extra, "events at the queue limit");
       lmk_check(events + missed == 40, $sformatf("%0d event records and %0d missed of 40 edges", events,
                                                  missed));
-      lmk_check(missed > 0, "no event missed with edges every cycle");
-      lmk_check(pulses >= 1 && pulses <= missed,
-                $sformatf("error records count %0d missed events of %0d", pulses, missed));
-      $display("edges every cycle: %0d records, %0d missed, %0d in error records", events, missed, pulses);
+      lmk_check(missed_input[0] > 0 && missed_input[1] > 0,
+                $sformatf("missed %0d and %0d events with edges every cycle", missed_input[0],
+                          missed_input[1]));
+      lmk_check(errors > 0 && pulses == missed,
+                $sformatf("%0d error records count %0d missed events of %0d", errors, pulses, missed));
+      $display("edges every cycle: %0d records, %0d missed, %0d in %0d error records", events, missed,
+               pulses, errors);
     end
     env.axil.read(R_IRQ_STATUS, data, resp);
     lmk_check(data[14] && env.tb.irq[3], $sformatf("IRQ_STATUS %h, EVENT_MISS or line 3 clear", data));
@@ -1261,6 +1379,61 @@ class lmk_sys_tests;
   // IRQ SET AND CLEAR
   // The event pulse comes a fixed number of cycles after the pin change. It is measured from the
   // line first, and then a W1C of EVENT is swept across it.
+  // WORDS OF THE LOOPS AND BIT SYNCHRONIZATION
+  // Both units clear their per-slot state before the register block accepts an access. Loop
+  // words 0 to 7 answer OKAY to reads and writes, and words 1 to 7 keep their value after a write
+  // in a fresh slot. Bit synchronization words are read-only.
+  static task sys_slot_unit_words(lmk_env env);
+    longint unsigned start;
+    bit [31:0] data;
+    bit [31:0] again;
+    bit [1:0] resp;
+    int slots[4] = '{0, 17, 30, 47};
+
+    env.max_cycles = 200_000;
+    bring_up(env);
+    start = env.cycle();
+    foreach (slots[k]) begin
+      int s = slots[k];
+      for (int w = 0; w < 8; w++) begin
+        bit [15:0] addr = env.host.slot_addr(s, 32'(R_SLOT_LOOP) + 4 * w);
+        env.axil.read(addr, data, resp);
+        lmk_check(resp == RESP_OKAY, $sformatf("slot %0d loop word %0d read answered %0d", s, w, resp));
+        lmk_check(env.axil.last_r_cycle >= env.axil.last_ar_cycle + 4,
+                  $sformatf("slot %0d loop word %0d answered %0d cycles after AR, before a unit response could arrive",
+                            s, w, env.axil.last_r_cycle - env.axil.last_ar_cycle));
+        // Word 7 counts refused commits and clears on any write, so it reads 0 here either way
+        if (w >= 1) begin
+          expect_write(env, addr, ~data, RESP_OKAY, $sformatf("slot %0d read-only loop word %0d", s, w));
+          env.axil.read(addr, again, resp);
+          lmk_check(resp == RESP_OKAY && again == data,
+                    $sformatf("slot %0d loop word %0d reads %h after a write, before %h", s, w, again, data));
+        end
+      end
+      for (int w = 0; w < 4; w++) begin
+        bit [15:0] addr = env.host.slot_addr(s, 32'(R_SLOT_BSYNC) + 4 * w);
+        env.axil.read(addr, data, resp);
+        lmk_check(resp == RESP_OKAY, $sformatf("slot %0d bit sync word %0d read answered %0d", s, w,
+                                               resp));
+        if (w == 0)
+          lmk_check(data == 0, $sformatf("slot %0d bit sync word 0 reads %h after reset", s, data));
+        expect_write(env, addr, 32'h1, RESP_SLVERR, $sformatf("slot %0d bit sync word %0d", s, w));
+      end
+    end
+
+    // Back to back across the three owners of a window
+    for (int k = 0; k < 30; k++) begin
+      int s = $urandom_range(47);
+      int pick = $urandom_range(2);
+      bit [15:0] offset = (pick == 0) ? 16'h0008 * 16'($urandom_range(7)) :
+                          (pick == 1) ? R_SLOT_LOOP + 16'(4 * $urandom_range(7)) :
+                                        R_SLOT_BSYNC + 16'(4 * $urandom_range(3));
+      env.axil.read(env.host.slot_addr(s, offset), data, resp);
+      lmk_check(resp == RESP_OKAY, $sformatf("slot %0d offset %h read answered %0d", s, offset, resp));
+    end
+    report(env, "sys_slot_unit_words", start);
+  endtask
+
   static task sys_irq_set_clear(lmk_env env);
     longint unsigned start;
     longint unsigned latency;
@@ -1346,7 +1519,7 @@ class lmk_sys_tests;
     int unsigned total_drops;
     bit seen[bit [31:0]];
     bit stop;
-    int unsigned since = 0;
+    longint unsigned previous_pulse = 0;
 
     env.max_cycles = 1_500_000;
     bring_up(env);
@@ -1358,9 +1531,10 @@ class lmk_sys_tests;
 
     for (int round = 0; round < 4; round++) begin
       longint unsigned pulse;
-      int unsigned first_after;
+      longint unsigned restart_end;
       int unsigned in_flight;
       int unsigned okay_before;
+      bit in_flight_seq[bit [31:0]];
 
       stop = 0;
       fork
@@ -1382,31 +1556,19 @@ class lmk_sys_tests;
       stop = 1;
       env.wait_cycles(10);
 
-      // Bursts issued before the pulse, and their responses
-      first_after = env.mem.bursts;
-      foreach (env.mem.done[k])
-        if (env.mem.done[k].aw_cycle > pulse && env.mem.done[k].number < first_after)
-          first_after = env.mem.done[k].number;
-      in_flight = 0;
+      // Bursts answered before the pulse
       okay_before = 0;
       foreach (env.mem.done[k]) begin
         lmk_axi_burst b = env.mem.done[k];
         bit [31:0] seq = b.data[0][63:32];
-        if (b.number < since || b.number >= first_after) continue;
-        if (b.b_cycle >= pulse) begin
-          in_flight++;
-          lmk_check(b.aw_cycle <= pulse, $sformatf("burst %0d issued in cycle %0d after the restart pulse %0d",
-                                                   b.number, b.aw_cycle, pulse));
-        end else if (b.resp == 2'b00 && !seen.exists(seq)) begin
+        if (b.aw_cycle <= previous_pulse || b.b_cycle >= pulse) continue;
+        if (b.resp == 2'b00 && !seen.exists(seq)) begin
           seen[seq] = 1;
           okay_before++;
           published++;
           type_published[b.data[0][2:0]]++;
         end
       end
-      lmk_check(in_flight > 0, $sformatf("round %0d: no burst in flight at the restart", round));
-      $display("round %0d: restart in cycle %0d with %0d bursts in flight, %0d published before",
-               round, pulse, in_flight, okay_before);
 
       // Release the writer and read what follows the restart
       env.mem.b_delay_percent = 0;
@@ -1423,18 +1585,38 @@ class lmk_sys_tests;
         env.axil.read(R_REC_STATUS, status, status_resp);
         if (status[1] && recs.size() == count_before) break;
       end
+
+      // Bursts in flight at the pulse, classed once every one of them has its response. A burst
+      // that was still waiting for its response at the end of the storm is numbered below the
+      // first one issued after the restart, so the burst number does not separate the two groups.
+      in_flight = 0;
+      restart_end = pulse;
+      in_flight_seq.delete();
+      foreach (env.mem.done[k]) begin
+        lmk_axi_burst b = env.mem.done[k];
+        if (b.aw_cycle <= previous_pulse || b.aw_cycle > pulse || b.b_cycle < pulse) continue;
+        in_flight++;
+        in_flight_seq[b.data[0][63:32]] = 1;
+        if (b.b_cycle > restart_end) restart_end = b.b_cycle;
+      end
+      foreach (env.mem.done[k])
+        if (env.mem.done[k].aw_cycle > pulse)
+          lmk_check(env.mem.done[k].aw_cycle > restart_end,
+                    $sformatf("round %0d: burst %0d issued in cycle %0d, before the last response %0d of the restart",
+                              round, env.mem.done[k].number, env.mem.done[k].aw_cycle, restart_end));
+      lmk_check(in_flight > 0, $sformatf("round %0d: no burst in flight at the restart", round));
+      $display("round %0d: restart in cycle %0d with %0d bursts in flight, %0d published before",
+               round, pulse, in_flight, okay_before);
+
       lmk_check(recs.size() > 0, $sformatf("round %0d: nothing written after the restart", round));
       foreach (recs[k]) begin
         lmk_check(recs[k].index == k, $sformatf("round %0d: record %0d read from entry %0d", round,
                                                 k, recs[k].index));
         lmk_check(!seen.exists(recs[k].seq), $sformatf("round %0d: seq %0d published twice", round,
                                                        recs[k].seq));
-        foreach (env.mem.done[b])
-          if (env.mem.done[b].number >= since && env.mem.done[b].number < first_after &&
-              env.mem.done[b].b_cycle >= pulse)
-            lmk_check(env.mem.done[b].data[0][63:32] != recs[k].seq,
-                      $sformatf("round %0d: seq %0d of a burst in flight at the restart was published",
-                                round, recs[k].seq));
+        lmk_check(!in_flight_seq.exists(recs[k].seq),
+                  $sformatf("round %0d: seq %0d of a burst in flight at the restart was published",
+                            round, recs[k].seq));
         seen[recs[k].seq] = 1;
         published++;
         type_published[recs[k].type_[2:0]]++;
@@ -1442,7 +1624,7 @@ class lmk_sys_tests;
       check_order(recs, "after the restart");
       expect_read(env, R_REC_STATUS, 32'h2, "REC_STATUS after the round");
       env.mem.b_delay_percent = 100;
-      since = first_after;
+      previous_pulse = pulse;
     end
 
     // Every created record is published or counted as dropped of its type
@@ -1530,62 +1712,184 @@ class lmk_sys_tests;
   endtask
 
   // ALL RECORD SOURCES AT ONCE
-  // Two slots dump every millisecond while events on both pins every cycle keep the timebase
-  // offering and the error latch pending on missed events
+  // Two slots dump every millisecond and latch for a periodic TIC while edges on both event pins
+  // every second cycle keep the timebase offering and the error latch pending on missed events,
+  // at a rate that keeps the missed-event counters clear of saturation. A third
+  // slot is disabled during the storm for a status record. The symbol and search sources are
+  // connected but stay idle here: a search needs a capture and a full search, and a symbol record
+  // needs bit synchronization, both far longer than this test.
   static task sys_rec_all_sources(lmk_env env);
     lmk_track_bench bench = new(env, "sys_rec_all_sources");
+    lmk_strobe_log log = new();
     lmk_record recs[$];
     longint start_block;
     longint unsigned start;
-    longint unsigned storm_begin;
-    int unsigned dumps;
+    longint unsigned n;
+    longint unsigned tic_first;
+    longint unsigned drain_sample;
+    longint unsigned event_time;
     bit [31:0] created;
+    bit [31:0] storm_seq[2];
+    bit [31:0] drops_before[8];
+    bit [31:0] drops_after[8];
+    bit [31:0] missed;
     bit [31:0] data;
     bit [1:0] resp;
+    int unsigned edges;
     int unsigned total_drops;
+    int unsigned read_type[8];
+    int unsigned storm_type[8];
+    int unsigned slot_dumps[int];
+    int unsigned slots[3] = '{3, 30, 17};
+    bit seen[bit [31:0]];
+    bit stop;
 
-    env.max_cycles = 600_000;
+    env.max_cycles = 900_000;
     void'(bench.add_gps(4, 0.0, 0.0));
     void'(bench.add_gps(9, 100.0, 0.0));
+    void'(bench.add_gps(12, 300.0, 0.0));
     bench.setup(1'b0);
+    env.fe.add_listener(log);
     start = env.cycle();
     env.host.write(R_EVENT_CTRL, 32'hF3);
     start_block = bench.block_ahead(BAND_GPS, 8);
-    bench.arm_slot(3, bench.from_truth(0, 0, start_block, 1));
-    bench.arm_slot(30, bench.from_truth(1, 1, start_block, 1));
-    while (env.fe.strobes < 64'(start_block) * BLOCK_LEN * 4 + 1000) env.wait_cycles(200);
+    bench.arm_slot(slots[0], bench.from_truth(0, 0, start_block, 1));
+    bench.arm_slot(slots[1], bench.from_truth(1, 1, start_block, 1));
+    bench.arm_slot(slots[2], bench.from_truth(2, 2, start_block, 1));
 
-    storm_begin = env.cycle();
-    // Drop counters saturate at 65,535, so the storm is kept short enough for exact counts
+    // Every slot dumps before the storm begins, so each dumps again during it
+    while (slot_dumps.size() < 3 && env.cycle() < start + 400_000) begin
+      env.wait_cycles(2000);
+      env.host.drain(recs);
+      foreach (recs[k]) if (recs[k].type_ == REC_DUMP) slot_dumps[recs[k].slot]++;
+    end
+    lmk_check(slot_dumps.size() == 3, $sformatf("%0d slots dumped before the storm", slot_dumps.size()));
+
+    // Periodic TICs every millisecond, the first one early in the storm
+    n = log.sample_count(env.cycle());
+    tic_first = 4 * ((n + 8000 + 3) / 4);
+    env.host.write(R_TIC_PERIOD, 40_000);
+    env.host.write(R_TIC_FIRST_LO, tic_first[31:0]);
+    env.host.write(R_TIC_FIRST_HI, tic_first[63:32]);
+    env.host.write(R_TIC_CTRL, 32'h1);
+
+    // Storm of 1.2 ms. Drop counters saturate at 65,535, so the storm is kept short enough for
+    // exact counts
+    env.axil.read(R_REC_NEXT_SEQ, storm_seq[0], resp);
+    for (int t = 0; t < 8; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops_before[t], resp);
+    event_time = log.sample_count(env.cycle());
+    stop = 0;
     fork
-      repeat (120_000) begin
-        @(posedge env.tb.clk);
-        env.tb.events <= ~env.tb.events;
+      begin
+        repeat (48_000) begin
+          @(posedge env.tb.clk);
+          env.tb.events <= ~env.tb.events;
+          edges += 2;
+          env.wait_cycles(1);
+        end
+        stop = 1;
       end
-      repeat (24) begin
+      begin
+        env.wait_cycles(64_000);
+        env.host.disable_slot(slots[2], resp);
+        lmk_check(resp == RESP_OKAY, $sformatf("disable of slot %0d answered %0d", slots[2], resp));
+      end
+      while (!stop) begin
         env.wait_cycles(5000);
         env.host.drain(recs);
       end
     join
-    env.wait_cycles(2000);
-    repeat (4) begin
-      env.host.drain(recs);
-      env.wait_cycles(500);
-    end
+    env.axil.read(R_REC_NEXT_SEQ, storm_seq[1], resp);
+    for (int t = 0; t < 8; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops_after[t], resp);
+    env.host.write(R_TIC_CTRL, 32'h0);
 
-    env.axil.read(R_REC_NEXT_SEQ, created, resp);
-    for (int t = 0; t < 8; t++) begin
-      env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
-      total_drops += data;
+    // Drain until every created record is read or counted as dropped
+    repeat (100) begin
+      env.wait_cycles(1000);
+      env.host.drain(recs);
+      env.axil.read(R_REC_NEXT_SEQ, created, resp);
+      total_drops = 0;
+      for (int t = 0; t < 8; t++) begin
+        env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
+        total_drops += data;
+      end
+      if (created == recs.size() + total_drops) break;
     end
-    foreach (recs[k]) if (recs[k].type_ == REC_DUMP) dumps++;
-    env.axil.read(R_REC_DROPS + 16'(4 * REC_DUMP), data, resp);
+    drain_sample = log.sample_count(env.cycle());
+    env.axil.read(R_EVENT0_MISSED, missed, resp);
+    env.axil.read(R_EVENT1_MISSED, data, resp);
+    missed += data;
+
+    // Sequence numbers and drops
     check_order(recs, "all sources");
     lmk_check(created == recs.size() + total_drops,
               $sformatf("%0d created, %0d read and %0d dropped", created, recs.size(), total_drops));
-    // 120,000 cycles are 1.5 ms, so each slot dumps at least once
-    lmk_check(dumps + data >= 2, $sformatf("%0d dumps read and %0d dropped from two slots", dumps, data));
-    $display("all sources: %0d records, %0d dumps, %0d dropped", recs.size(), dumps, total_drops);
+    foreach (recs[k]) seen[recs[k].seq] = 1;
+    begin
+      int unsigned gaps = 0;
+      for (bit [31:0] q = 0; q < created; q++) if (!seen.exists(q)) gaps++;
+      lmk_check(gaps == total_drops, $sformatf("%0d sequence gaps, %0d drops", gaps, total_drops));
+    end
+    foreach (recs[k]) begin
+      read_type[recs[k].type_[2:0]]++;
+      if (recs[k].seq >= storm_seq[0] && recs[k].seq < storm_seq[1]) storm_type[recs[k].type_[2:0]]++;
+    end
+    begin
+      bit [31:0] dropped_events;
+      env.axil.read(R_REC_DROPS + 16'(4 * REC_EVENT), dropped_events, resp);
+      lmk_check(read_type[REC_EVENT] + dropped_events + missed == edges,
+                $sformatf("EVENT: %0d read, %0d dropped and %0d missed of %0d edges",
+                          read_type[REC_EVENT], dropped_events, missed, edges));
+    end
+
+    // Every source took part in the storm, read or dropped
+    for (int t = 0; t < 8; t++) begin
+      if (t == int'(REC_SYMBOLS) || t == int'(REC_ACQ)) continue;
+      lmk_check(storm_type[t] + drops_after[t] - drops_before[t] > 0,
+                $sformatf("type %0d: no record created during the storm", t));
+    end
+
+    // Dumps of a slot follow one another epoch by epoch, so a missing epoch is a dropped dump
+    begin
+      int unsigned epoch_gaps = 0;
+      bit [15:0] last_epoch[int];
+      foreach (recs[k]) begin
+        if (recs[k].type_ != REC_DUMP) continue;
+        if (last_epoch.exists(recs[k].slot)) epoch_gaps += 16'(recs[k].aux - last_epoch[recs[k].slot]) - 1;
+        last_epoch[recs[k].slot] = recs[k].aux;
+      end
+      lmk_check(epoch_gaps <= drops_after[REC_DUMP],
+                $sformatf("%0d dump epochs missing, %0d dumps dropped", epoch_gaps, drops_after[REC_DUMP]));
+    end
+
+    // Measurement records of a TIC are its latched slots, and error records carry the sample
+    // counter of their intake, no earlier than the tags of the event records before them
+    foreach (recs[k]) begin
+      if (recs[k].type_ == REC_TIC) begin
+        int unsigned meas = 0;
+        foreach (recs[m])
+          if (recs[m].type_ == REC_MEAS && recs[m].aux == recs[k].aux) begin
+            meas++;
+            lmk_check(recs[m].seq < recs[k].seq && recs[m].time_ == recs[k].time_,
+                      $sformatf("MEAS %s of TIC %s", recs[m].sprint(), recs[k].sprint()));
+          end
+        lmk_check(meas <= $countones({recs[k].word[3][15:0], recs[k].word[2]}),
+                  $sformatf("%0d MEAS records for TIC %s", meas, recs[k].sprint()));
+      end
+      if (recs[k].type_ == REC_EVENT && 64'(recs[k].time_) > event_time) event_time = 64'(recs[k].time_);
+      if (recs[k].type_ == REC_ERROR) begin
+        lmk_check(64'(recs[k].time_) >= event_time && 64'(recs[k].time_) <= drain_sample,
+                  $sformatf("error record time %0d outside %0d to %0d", recs[k].time_, event_time,
+                            drain_sample));
+        event_time = 64'(recs[k].time_);
+      end
+    end
+
+    $display("all sources: %0d records, %0d dropped, storm seq %0d to %0d", recs.size(), total_drops,
+             storm_seq[0], storm_seq[1]);
+    for (int t = 0; t < 8; t++)
+      $display("  type %0d: %0d read, %0d in the storm, %0d dropped", t, read_type[t], storm_type[t],
+               drops_after[t]);
     report(env, "sys_rec_all_sources", start);
   endtask
 `endif

@@ -51,6 +51,22 @@ module lmk_csr
     output rec_cfg_t      rec_cfg_o,
     input  rec_status_t   rec_status_i,
 
+    // Loops, bit synchronization, snapshot, search and clone
+    output loop_cfg_t     loop_cfg_o,
+    output bsync_cfg_t    bsync_cfg_o,
+    output snap_cfg_t     snap_cfg_o,
+    input  snap_status_t  snap_status_i,
+    output acq_cfg_t      acq_cfg_o,
+    input  acq_status_t   acq_status_i,
+    output clone_req_t    clone_o,
+    input  clone_status_t clone_status_i,
+    output unit_req_t     loop_req_o,
+    input  logic          loop_req_ready_i,
+    input  unit_rsp_t     loop_rsp_i,
+    output unit_req_t     bsync_req_o,
+    input  logic          bsync_req_ready_i,
+    input  unit_rsp_t     bsync_rsp_i,
+
     // Interrupts
     input  logic [IRQ_SOURCES-1:0] irq_set_i,
     output logic [    NUM_IRQ-1:0] irq_o
@@ -72,6 +88,13 @@ module lmk_csr
     ACCESS_REQUEST,  // slot request raised, waiting for ready
     ACCESS_WAIT      // slot request taken, waiting for the response
   } access_state_e;
+
+  // Unit that carries out a slot access
+  typedef enum logic [1:0] {
+    TARGET_SCHED,
+    TARGET_LOOP,
+    TARGET_BSYNC
+  } target_e;
 
   // CHANNEL HOLDING
   logic enable_q;
@@ -151,6 +174,10 @@ module lmk_csr
   logic                   slot_ctrl;
   logic                   slot_status_hit;
   logic                   slot_flags_hit;
+  logic                   slot_unit;  // register of the loops or bit synchronization
+  logic                   slot_loop;
+  logic [            3:0] unit_word;
+  logic                   in_units;
 
   assign misaligned      = addr[1:0] != 2'b00;
   assign slot_field      = addr[REG_ADDR_W-1:SlotOffsetW];
@@ -163,6 +190,18 @@ module lmk_csr
   assign slot_ctrl       = slot_offset == SlotOffsetW'(ADDR_SLOT_CTRL);
   assign slot_status_hit = slot_offset == SlotOffsetW'(ADDR_SLOT_STATUS);
   assign slot_flags_hit  = slot_offset == SlotOffsetW'(ADDR_SLOT_FLAGS);
+  assign slot_unit       = slot_offset >= SlotOffsetW'(ADDR_SLOT_LOOP);
+  assign slot_loop       = slot_offset < SlotOffsetW'(ADDR_SLOT_BSYNC);
+  assign in_units        = addr >= UNIT_REGS_BASE && addr < UNIT_REGS_END;
+
+  // Word index inside the unit's part of the window
+  always_comb begin
+    if (slot_loop) begin
+      unit_word = 4'((slot_offset - SlotOffsetW'(ADDR_SLOT_LOOP)) >> 2);
+    end else begin
+      unit_word = 4'((slot_offset - SlotOffsetW'(ADDR_SLOT_BSYNC)) >> 2);
+    end
+  end
 
   // Byte lanes with a low strobe count as zero for commands and W1C
   reg_data_t write_lanes;
@@ -213,12 +252,16 @@ module lmk_csr
   end
 
   // ACCESS CLASSES
-  logic slot_access;  // carried out by the scheduler
+  logic slot_access;  // carried out by the scheduler, the loops or bit synchronization
+  target_e slot_target;
   logic local_slot;  // slot STATUS, FLAGS or a refused slot access
   logic local_error;
   logic regs_write, regs_read;
   logic regs_error;
   reg_data_t regs_rdata;
+  logic units_write, units_read;
+  logic units_error;
+  reg_data_t units_rdata;
 
   always_comb begin
     slot_access = 1'b0;
@@ -247,6 +290,13 @@ module lmk_csr
         end
       end else if (slot_status_hit) begin
         local_error = write_ready;
+      end else if (slot_unit) begin
+        // The units take whole words only, so a write with a strobe low is refused here
+        if (write_ready && (w_strb_q != '1)) begin
+          local_error = 1'b1;
+        end else begin
+          slot_access = 1'b1;
+        end
       end else if (!slot_flags_hit) begin
         local_error = 1'b1;
       end
@@ -256,8 +306,19 @@ module lmk_csr
     end
   end
 
-  assign regs_write = write_start && !local_slot && !slot_access;
-  assign regs_read  = read_start && !local_slot && !slot_access;
+  always_comb begin
+    slot_target = TARGET_SCHED;
+    if (slot_unit) begin
+      slot_target = slot_loop ? TARGET_LOOP : TARGET_BSYNC;
+    end
+  end
+
+  // Outside the slot windows only a misaligned address is refused ahead of the register files,
+  // which keeps the slot checks off their write enables
+  assign regs_write  = write_start && !misaligned && !in_slots && !in_units;
+  assign regs_read   = read_start && !misaligned && !in_slots && !in_units;
+  assign units_write = write_start && !misaligned && in_units;
+  assign units_read  = read_start && !misaligned && in_units;
 
   // SLOT REQUEST
   ctx_rate_a_t staging_rate_a;
@@ -265,19 +326,60 @@ module lmk_csr
   ctx_mode_t   staging_mode;
 
   slot_req_t request_d, request_q;
+  unit_req_t unit_request_d, unit_request_q;
+  target_e target_d, target_q;
   logic request_write_d, request_write_q;  // the slot access answers a write
-  logic response_valid;
+  logic      target_ready;
+  logic      response_valid;
+  logic      response_error;
+  reg_data_t response_data;
 
-  assign response_valid = slot_rsp_i.valid && !engine_free;
+  always_comb begin
+    unique case (target_q)
+      TARGET_LOOP: begin
+        target_ready   = loop_req_ready_i;
+        response_valid = loop_rsp_i.valid;
+        response_error = loop_rsp_i.error;
+        response_data  = loop_rsp_i.rdata;
+      end
+      TARGET_BSYNC: begin
+        target_ready   = bsync_req_ready_i;
+        response_valid = bsync_rsp_i.valid;
+        response_error = bsync_rsp_i.error;
+        response_data  = bsync_rsp_i.rdata;
+      end
+      default: begin
+        target_ready   = slot_req_ready_i;
+        response_valid = slot_rsp_i.valid;
+        response_error = slot_rsp_i.error;
+        response_data  = slot_rsp_i.rdata;
+      end
+    endcase
+    response_valid = response_valid && !engine_free;
+  end
 
   always_comb begin
     state_d         = state_q;
     request_d       = request_q;
+    unit_request_d  = unit_request_q;
+    target_d        = target_q;
     request_write_d = request_write_q;
 
-    if ((write_start || read_start) && slot_access) begin
+    if ((write_start || read_start) && slot_access && (slot_target != TARGET_SCHED)) begin
+      state_d              = ACCESS_REQUEST;
+      request_write_d      = write_start;
+      target_d             = slot_target;
+      unit_request_d.valid = 1'b1;
+      unit_request_d.slot  = slot;
+      unit_request_d.word  = unit_word;
+      unit_request_d.write = write_start;
+      unit_request_d.wdata = write_start ? w_data_q : '0;
+    end
+
+    if ((write_start || read_start) && slot_access && (slot_target == TARGET_SCHED)) begin
       state_d         = ACCESS_REQUEST;
       request_write_d = write_start;
+      target_d        = TARGET_SCHED;
       request_d.valid = 1'b1;
       request_d.slot  = slot;
       request_d.word  = slot_word;
@@ -301,15 +403,17 @@ module lmk_csr
       request_d.mode   = staging_mode;
     end
 
-    if (state_q == ACCESS_REQUEST && slot_req_ready_i) begin
-      state_d         = ACCESS_WAIT;
-      request_d.valid = 1'b0;
+    if (state_q == ACCESS_REQUEST && target_ready) begin
+      state_d              = ACCESS_WAIT;
+      request_d.valid      = 1'b0;
+      unit_request_d.valid = 1'b0;
     end
 
     // The response may come in the cycle the request is taken
     if (response_valid) begin
-      state_d         = ACCESS_IDLE;
-      request_d.valid = 1'b0;
+      state_d              = ACCESS_IDLE;
+      request_d.valid      = 1'b0;
+      unit_request_d.valid = 1'b0;
     end
   end
 
@@ -317,15 +421,26 @@ module lmk_csr
     if (!rst_ni) begin
       state_q         <= ACCESS_IDLE;
       request_q       <= '0;
+      unit_request_q  <= '0;
+      target_q        <= TARGET_SCHED;
       request_write_q <= 1'b0;
     end else begin
       state_q         <= state_d;
       request_q       <= request_d;
+      unit_request_q  <= unit_request_d;
+      target_q        <= target_d;
       request_write_q <= request_write_d;
     end
   end
 
   assign slot_req_o = request_q;
+
+  always_comb begin
+    loop_req_o        = unit_request_q;
+    loop_req_o.valid  = unit_request_q.valid && (target_q == TARGET_LOOP);
+    bsync_req_o       = unit_request_q;
+    bsync_req_o.valid = unit_request_q.valid && (target_q == TARGET_BSYNC);
+  end
 
   // SLOT FLAG CLEAR
   slot_clear_t clear_q;
@@ -358,13 +473,13 @@ module lmk_csr
   logic [1:0] bresp_q, rresp_q;
   reg_data_t rdata_q;
   reg_data_t local_rdata;
-  logic      read_error;
+  logic      access_error;
 
   always_comb begin
-    local_rdata = regs_rdata;
-    read_error  = regs_error;
+    local_rdata  = in_units ? units_rdata : regs_rdata;
+    access_error = in_units ? units_error : regs_error;
     if (local_slot) begin
-      read_error = local_error;
+      access_error = local_error;
       if (slot_status_hit) begin
         local_rdata = status_word;
       end else if (slot_flags_hit) begin
@@ -396,10 +511,10 @@ module lmk_csr
       end
       if (write_start && !slot_access) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= (local_slot ? local_error : regs_error) ? RESP_SLVERR : RESP_OKAY;
+        bresp_q  <= access_error ? RESP_SLVERR : RESP_OKAY;
       end else if (response_valid && request_write_q) begin
         bvalid_q <= 1'b1;
-        bresp_q  <= slot_rsp_i.error ? RESP_SLVERR : RESP_OKAY;
+        bresp_q  <= response_error ? RESP_SLVERR : RESP_OKAY;
       end else if (s_axil_bready_i) begin
         bvalid_q <= 1'b0;
       end
@@ -412,12 +527,12 @@ module lmk_csr
       end
       if (read_start && !slot_access) begin
         rvalid_q <= 1'b1;
-        rresp_q  <= read_error ? RESP_SLVERR : RESP_OKAY;
+        rresp_q  <= access_error ? RESP_SLVERR : RESP_OKAY;
         rdata_q  <= local_rdata;
       end else if (response_valid && !request_write_q) begin
         rvalid_q <= 1'b1;
-        rresp_q  <= slot_rsp_i.error ? RESP_SLVERR : RESP_OKAY;
-        rdata_q  <= slot_rsp_i.error ? '0 : slot_rsp_i.rdata;
+        rresp_q  <= response_error ? RESP_SLVERR : RESP_OKAY;
+        rdata_q  <= response_error ? '0 : response_data;
       end else if (s_axil_rready_i) begin
         rvalid_q <= 1'b0;
       end
@@ -457,6 +572,26 @@ module lmk_csr
       .irq_o         (irq_o)
   );
 
+  lmk_csr_units u_units (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (units_write),
+      .read_i        (units_read),
+      .addr_i        (addr),
+      .wdata_i       (w_data_q),
+      .wstrb_i       (w_strb_q),
+      .error_o       (units_error),
+      .rdata_o       (units_rdata),
+      .loop_cfg_o    (loop_cfg_o),
+      .bsync_cfg_o   (bsync_cfg_o),
+      .snap_cfg_o    (snap_cfg_o),
+      .snap_status_i (snap_status_i),
+      .acq_cfg_o     (acq_cfg_o),
+      .acq_status_i  (acq_status_i),
+      .clone_o       (clone_o),
+      .clone_status_i(clone_status_i)
+  );
+
   // Protection bits are not used by this slave
   logic unused;
   assign unused = ^{s_axil_awprot_i, s_axil_arprot_i};
@@ -476,8 +611,24 @@ module lmk_csr
   `LMK_ASSERT(a_no_ready_before_init,
               !enable_q |-> !(s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i,
               rst_ni)
-  `LMK_ASSERT(a_rsp_expected, slot_rsp_i.valid |-> !engine_free, clk_i, rst_ni)
-  `LMK_ASSERT(a_request_in_state, slot_req_o.valid == (state_q == ACCESS_REQUEST), clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_loop_req_held, loop_req_o.valid, loop_req_ready_i, loop_req_o, clk_i,
+                        rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_bsync_req_held, bsync_req_o.valid, bsync_req_ready_i, bsync_req_o, clk_i,
+                        rst_ni)
+  `LMK_ASSERT(a_rsp_expected, slot_rsp_i.valid |-> !engine_free && target_q == TARGET_SCHED, clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_loop_rsp_expected, loop_rsp_i.valid |-> !engine_free && target_q == TARGET_LOOP,
+              clk_i, rst_ni)
+  `LMK_ASSERT(a_bsync_rsp_expected, bsync_rsp_i.valid |-> !engine_free && target_q == TARGET_BSYNC,
+              clk_i, rst_ni)
+  `LMK_ASSERT(a_request_in_state,
+              slot_req_o.valid == (state_q == ACCESS_REQUEST && target_q == TARGET_SCHED), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_unit_request_in_state,
+              unit_request_q.valid == (state_q == ACCESS_REQUEST && target_q != TARGET_SCHED),
+              clk_i, rst_ni)
+  `LMK_ASSERT(a_unit_word_range, loop_req_o.valid |-> loop_req_o.word < 4'(SLOT_LOOP_WORDS), clk_i,
+              rst_ni)
   `LMK_ASSERT(a_slot_write_b_after_rsp,
               slot_rsp_i.valid && request_write_q |=> s_axil_bvalid_o && !$past(s_axil_bvalid_o),
               clk_i, rst_ni)
@@ -496,5 +647,7 @@ module lmk_csr
   `LMK_COVER(c_rsp_with_ready, state_q == ACCESS_REQUEST && slot_req_ready_i && slot_rsp_i.valid,
              clk_i, rst_ni)
   `LMK_COVER(c_slot_refused, slot_rsp_i.valid && slot_rsp_i.error, clk_i, rst_ni)
+  `LMK_COVER(c_loop_access, loop_rsp_i.valid && !engine_free, clk_i, rst_ni)
+  `LMK_COVER(c_bsync_access, bsync_rsp_i.valid && !engine_free, clk_i, rst_ni)
 
 endmodule

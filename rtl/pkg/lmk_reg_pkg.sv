@@ -65,13 +65,19 @@ package lmk_reg_pkg;
   localparam int unsigned IRQ_TIC_SKIP_W = 1;
   localparam int unsigned IRQ_EVENT_MISS_LSB = 14;
   localparam int unsigned IRQ_EVENT_MISS_W = 1;
-  localparam int unsigned IRQ_SOURCES = 15;
+  localparam int unsigned IRQ_SNAP_LSB = 15;
+  localparam int unsigned IRQ_SNAP_W = 1;
+  localparam int unsigned IRQ_CLONE_LSB = 16;
+  localparam int unsigned IRQ_CLONE_W = 1;
+  localparam int unsigned IRQ_SYNC_LSB = 17;
+  localparam int unsigned IRQ_SYNC_W = 1;
+  localparam int unsigned IRQ_SOURCES = 18;
 
   // Status bits that drive each line
-  localparam reg_data_t IRQ_VALID_BITS = 32'h00007F7F;
+  localparam reg_data_t IRQ_VALID_BITS = 32'h0003FF7F;
   localparam reg_data_t IRQ_LINE0_BITS = 32'h00000001;
-  localparam reg_data_t IRQ_LINE1_BITS = 32'h0000000E;
-  localparam reg_data_t IRQ_LINE2_BITS = 32'h00000070;
+  localparam reg_data_t IRQ_LINE1_BITS = 32'h0000800E;
+  localparam reg_data_t IRQ_LINE2_BITS = 32'h00030070;
   localparam reg_data_t IRQ_LINE3_BITS = 32'h00007F00;
 
   localparam reg_addr_t ADDR_STROBE_ERR = 16'h0020;
@@ -300,7 +306,11 @@ package lmk_reg_pkg;
   localparam int unsigned REC_DROPS_VALUE_LSB = 0;
   localparam int unsigned REC_DROPS_VALUE_W = 16;
 
-  // CLONE (answers SLVERR in this release)
+  // Clone, loop profiles, bit synchronization, snapshot and search sit in this range
+  localparam reg_addr_t UNIT_REGS_BASE = 16'h0500;
+  localparam reg_addr_t UNIT_REGS_END = 16'h0C00;
+
+  // CLONE
   localparam reg_addr_t ADDR_CLONE_SLOTS = 16'h0500;
   localparam int unsigned CLONE_SLOTS_SOURCE_LSB = 0;
   localparam int unsigned CLONE_SLOTS_SOURCE_W = 6;
@@ -308,9 +318,13 @@ package lmk_reg_pkg;
   localparam int unsigned CLONE_SLOTS_TARGET_W = 6;
   localparam int unsigned CLONE_SLOTS_ANTENNA_LSB = 16;
   localparam int unsigned CLONE_SLOTS_ANTENNA_W = 2;
+  localparam reg_data_t CLONE_SLOTS_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_CLONE_CODE_OFFSET = 16'h0504;
+  localparam reg_data_t CLONE_CODE_OFFSET_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_CLONE_CARR_OFFSET = 16'h0508;
+  localparam reg_data_t CLONE_CARR_OFFSET_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_CLONE_FREQ_OFFSET = 16'h050C;
+  localparam reg_data_t CLONE_FREQ_OFFSET_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_CLONE_MODE = 16'h0510;
   localparam int unsigned CLONE_MODE_INT_LEN_LSB = 0;
   localparam int unsigned CLONE_MODE_INT_LEN_W = 5;
@@ -330,7 +344,7 @@ package lmk_reg_pkg;
   localparam int unsigned CLONE_STATUS_REJECTED_LSB = 3;
   localparam int unsigned CLONE_STATUS_REJECTED_W = 1;
 
-  // LOOP PROFILES (answer SLVERR in this release)
+  // LOOP PROFILES
   localparam reg_addr_t LOOP_PROFILE_BASE = 16'h0600;
   localparam reg_addr_t LOOP_PROFILE_STRIDE = 16'h0040;
   localparam int unsigned LOOP_PROFILE_COUNT = 8;
@@ -341,6 +355,8 @@ package lmk_reg_pkg;
   localparam int unsigned LOOP_CTRL_AMBIGUITY_W = 1;
   localparam int unsigned LOOP_CTRL_FLL_LSB = 3;
   localparam int unsigned LOOP_CTRL_FLL_W = 1;
+  localparam reg_data_t LOOP_CTRL_RESET = 32'h00000002;
+  localparam reg_data_t LOOP_COEFF_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_LOOP_PLL_K1 = 16'h0004;
   localparam reg_addr_t ADDR_LOOP_PLL_K2 = 16'h0008;
   localparam reg_addr_t ADDR_LOOP_PLL_K3 = 16'h000C;
@@ -352,13 +368,16 @@ package lmk_reg_pkg;
   localparam int unsigned LOOP_LOCK_THRESHOLD_W = 16;
   localparam int unsigned LOOP_LOCK_LOSS_TIME_LSB = 16;
   localparam int unsigned LOOP_LOCK_LOSS_TIME_W = 16;
+  localparam reg_data_t LOOP_LOCK_RESET = 32'h00000000;
 
-  // BIT SYNCHRONIZATION (answers SLVERR in this release)
+  // BIT SYNCHRONIZATION
   localparam reg_addr_t ADDR_BSYNC_CTRL = 16'h0800;
   localparam int unsigned BSYNC_CTRL_AUTO_LSB = 0;
   localparam int unsigned BSYNC_CTRL_AUTO_W = 1;
   localparam int unsigned BSYNC_CTRL_INT_LEN_LSB = 8;
   localparam int unsigned BSYNC_CTRL_INT_LEN_W = 5;
+  localparam int unsigned BSYNC_CTRL_PROFILE_LSB = 16;
+  localparam int unsigned BSYNC_CTRL_PROFILE_W = 3;
   localparam reg_data_t BSYNC_CTRL_RESET = 32'h00001400;
   localparam reg_addr_t ADDR_BSYNC_GPS = 16'h0804;
   localparam reg_addr_t ADDR_BSYNC_GLO = 16'h0808;
@@ -366,11 +385,14 @@ package lmk_reg_pkg;
   localparam int unsigned BSYNC_THRESHOLD_W = 16;
   localparam int unsigned BSYNC_MARGIN_LSB = 16;
   localparam int unsigned BSYNC_MARGIN_W = 16;
+  localparam reg_data_t BSYNC_GPS_RESET = 32'h00000000;
+  localparam reg_data_t BSYNC_GLO_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_BSYNC_MARK = 16'h080C;
   localparam int unsigned BSYNC_MARK_ERRORS_LSB = 0;
   localparam int unsigned BSYNC_MARK_ERRORS_W = 5;
+  localparam reg_data_t BSYNC_MARK_RESET = 32'h00000000;
 
-  // SNAPSHOT (answers SLVERR in this release)
+  // SNAPSHOT
   localparam reg_addr_t ADDR_SNAP_CTRL = 16'h0900;
   localparam int unsigned SNAP_CTRL_START_LSB = 0;
   localparam int unsigned SNAP_CTRL_START_W = 1;
@@ -381,12 +403,16 @@ package lmk_reg_pkg;
   localparam int unsigned SNAP_SOURCE_BAND_W = 1;
   localparam int unsigned SNAP_SOURCE_FDMA_LSB = 8;
   localparam int unsigned SNAP_SOURCE_FDMA_W = 4;
+  localparam reg_data_t SNAP_SOURCE_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_SNAP_LENGTH = 16'h0908;
   localparam int unsigned SNAP_LENGTH_VALUE_LSB = 0;
   localparam int unsigned SNAP_LENGTH_VALUE_W = 17;
+  localparam reg_data_t SNAP_LENGTH_RESET = 32'h00010000;
+  localparam reg_data_t SNAP_LENGTH_MAX = 32'h00010000;
   localparam reg_addr_t ADDR_SNAP_RATE = 16'h090C;
   localparam int unsigned SNAP_RATE_HALF_LSB = 0;
   localparam int unsigned SNAP_RATE_HALF_W = 1;
+  localparam reg_data_t SNAP_RATE_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_SNAP_START_LO = 16'h0910;
   localparam reg_addr_t ADDR_SNAP_START_HI = 16'h0914;
   localparam reg_addr_t ADDR_SNAP_PHASE = 16'h0918;
@@ -398,7 +424,7 @@ package lmk_reg_pkg;
   localparam int unsigned SNAP_STATUS_REJECTED_LSB = 2;
   localparam int unsigned SNAP_STATUS_REJECTED_W = 1;
 
-  // SEARCH AND RESULTS (answer SLVERR in this release)
+  // SEARCH AND RESULTS
   localparam reg_addr_t ADDR_ACQ_CTRL = 16'h0A00;
   localparam int unsigned ACQ_CTRL_START_LSB = 0;
   localparam int unsigned ACQ_CTRL_START_W = 1;
@@ -407,22 +433,27 @@ package lmk_reg_pkg;
   localparam int unsigned ACQ_SIGNAL_PRN_W = 6;
   localparam int unsigned ACQ_SIGNAL_BAND_LSB = 8;
   localparam int unsigned ACQ_SIGNAL_BAND_W = 1;
+  localparam reg_data_t ACQ_SIGNAL_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_ACQ_LAGS = 16'h0A08;
   localparam int unsigned ACQ_LAGS_FIRST_LSB = 0;
   localparam int unsigned ACQ_LAGS_FIRST_W = 8;
   localparam int unsigned ACQ_LAGS_COUNT_LSB = 16;
   localparam int unsigned ACQ_LAGS_COUNT_W = 8;
+  localparam reg_data_t ACQ_LAGS_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_ACQ_BINS = 16'h0A0C;
   localparam int unsigned ACQ_BINS_FIRST_LSB = 0;
   localparam int unsigned ACQ_BINS_FIRST_W = 16;
   localparam int unsigned ACQ_BINS_COUNT_LSB = 16;
   localparam int unsigned ACQ_BINS_COUNT_W = 8;
+  localparam reg_data_t ACQ_BINS_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_ACQ_BIN_SPACING = 16'h0A10;
+  localparam reg_data_t ACQ_BIN_SPACING_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_ACQ_INTEGRATION = 16'h0A14;
   localparam int unsigned ACQ_INTEGRATION_COHERENT_LSB = 0;
   localparam int unsigned ACQ_INTEGRATION_COHERENT_W = 4;
   localparam int unsigned ACQ_INTEGRATION_NONCOHERENT_LSB = 8;
   localparam int unsigned ACQ_INTEGRATION_NONCOHERENT_W = 8;
+  localparam reg_data_t ACQ_INTEGRATION_RESET = 32'h00000101;
   localparam reg_addr_t ADDR_ACQ_STATUS = 16'h0A18;
   localparam int unsigned ACQ_STATUS_BUSY_LSB = 0;
   localparam int unsigned ACQ_STATUS_BUSY_W = 1;
@@ -466,6 +497,12 @@ package lmk_reg_pkg;
   localparam reg_addr_t ADDR_SLOT_CTX_MODE_LO = 16'h0038;
   localparam reg_addr_t ADDR_SLOT_CTX_MODE_HI = 16'h003C;
   localparam int unsigned SLOT_CTX_WRITABLE_WORDS = 5;  // words 0 to 4
+
+  // Registers of the loops at 0x50 + 4w and of bit synchronization at 0x70 + 4w
+  localparam reg_addr_t ADDR_SLOT_LOOP = 16'h0050;
+  localparam int unsigned SLOT_LOOP_WORDS = 8;
+  localparam reg_addr_t ADDR_SLOT_BSYNC = 16'h0070;
+  localparam int unsigned SLOT_BSYNC_WORDS = 4;
 
   localparam int unsigned SLOT_CTX_PARAM_LO_BAND_LSB = 0;
   localparam int unsigned SLOT_CTX_PARAM_LO_BAND_W = 1;

@@ -16,9 +16,16 @@ module lmk_rec_intake
     input  rec_t                   tbase_rec_i,
     input  logic                   tbase_valid_i,
     output logic                   tbase_ready_o,
+    input  rec_t                   sync_rec_i,
+    input  logic                   sync_valid_i,
+    output logic                   sync_ready_o,
+    input  rec_t                   acq_rec_i,
+    input  logic                   acq_valid_i,
+    output logic                   acq_ready_o,
+    input  logic  [    TIME_W-1:0] sample_count_i,
     input  logic  [           7:0] error_i,
-    input  logic                   free_i,         // a record left the FIFO
-    output logic                   commit_o,       // a record is complete in the FIFO
+    input  logic                   free_i,          // a record left the FIFO
+    output logic                   commit_o,        // a record is complete in the FIFO
     output logic                   ram_we_o,
     output logic  [ROW_ADDR_W-1:0] ram_waddr_o,
     output logic  [     ROW_W-1:0] ram_wdata_o,
@@ -29,10 +36,13 @@ module lmk_rec_intake
 
   `include "lmk_assert.svh"
 
-  localparam int unsigned NUM_SOURCE = 3;
+  localparam int unsigned NUM_SOURCE = 5;
+  localparam int unsigned SOURCE_W = 3;
   localparam int unsigned SOURCE_DUMP = 0;
   localparam int unsigned SOURCE_TBASE = 1;
-  localparam int unsigned SOURCE_ERROR = 2;
+  localparam int unsigned SOURCE_SYNC = 2;
+  localparam int unsigned SOURCE_ACQ = 3;
+  localparam int unsigned SOURCE_ERROR = 4;
   localparam int unsigned NUM_CODE = 8;
   localparam int unsigned CODE_W = 3;
   localparam int unsigned PENDING_W = 8;
@@ -103,8 +113,8 @@ module lmk_rec_intake
   // SOURCE ROTATION
   logic [NUM_SOURCE-1:0] request;
   logic [NUM_SOURCE-1:0] grant;
-  logic [           1:0] source_turn_q;
-  logic [           1:0] source_pick;
+  logic [  SOURCE_W-1:0] source_turn_q;
+  logic [  SOURCE_W-1:0] source_pick;
   logic                  source_any;
   logic                  accept;
   logic                  row0_q;  // row 0 of the stage is written this cycle
@@ -115,6 +125,8 @@ module lmk_rec_intake
 
   assign request[SOURCE_DUMP]  = dump_i.valid;
   assign request[SOURCE_TBASE] = tbase_valid_i;
+  assign request[SOURCE_SYNC]  = sync_valid_i;
+  assign request[SOURCE_ACQ]   = acq_valid_i;
   assign request[SOURCE_ERROR] = error_any;
 
   always_comb begin
@@ -130,7 +142,7 @@ module lmk_rec_intake
       if (index < NUM_SOURCE) begin
         if (!source_any && request[index]) begin
           source_any  = 1'b1;
-          source_pick = 2'(index);
+          source_pick = SOURCE_W'(index);
         end
       end
     end
@@ -147,6 +159,8 @@ module lmk_rec_intake
 
   assign dump_ready_o = grant[SOURCE_DUMP];
   assign tbase_ready_o = grant[SOURCE_TBASE];
+  assign sync_ready_o = grant[SOURCE_SYNC];
+  assign acq_ready_o = grant[SOURCE_ACQ];
   assign take_error = grant[SOURCE_ERROR];
 
   assign full = count_q == COUNT_W'(FIFO_RECORDS);
@@ -203,14 +217,17 @@ module lmk_rec_intake
     error_record.kind = REC_ERROR;
     error_record.slot = REC_NO_SLOT;
     error_record.aux = 16'(code_pick) + 16'd1;
+    error_record.sample_time = sample_count_i[REC_TIME_W-1:0];
     error_record.payload = words;
   end
 
   always_comb begin
     unique case (source_pick)
-      2'(SOURCE_DUMP):  record = dump_record;
-      2'(SOURCE_TBASE): record = tbase_rec_i;
-      default:          record = error_record;
+      SOURCE_W'(SOURCE_DUMP):  record = dump_record;
+      SOURCE_W'(SOURCE_TBASE): record = tbase_rec_i;
+      SOURCE_W'(SOURCE_SYNC):  record = sync_rec_i;
+      SOURCE_W'(SOURCE_ACQ):   record = acq_rec_i;
+      default:                 record = error_record;
     endcase
   end
 
@@ -272,7 +289,7 @@ module lmk_rec_intake
   // Fields of the dump that the record does not carry
   logic unused_dump;
   assign unused_dump = ^{dump_i.int_len, dump_i.carr_rate, dump_i.code_rate, dump_i.epoch[31:16],
-                         record.kind[7:3]};
+                         record.kind[7:3], sample_count_i[TIME_W-1:REC_TIME_W]};
 
   // ASSERTIONS
   logic [NUM_CODE-1:0] saturated;
@@ -292,6 +309,8 @@ module lmk_rec_intake
   `LMK_ASSERT(a_image_layout, IMAGE_W == $bits(image_t), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_dump_handshake, dump_i.valid, dump_ready_o, dump_i, clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_tbase_handshake, tbase_valid_i, tbase_ready_o, tbase_rec_i, clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_sync_handshake, sync_valid_i, sync_ready_o, sync_rec_i, clk_i, rst_ni)
+  `LMK_ASSERT_HANDSHAKE(a_acq_handshake, acq_valid_i, acq_ready_o, acq_rec_i, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_we_known, ram_we_o, clk_i, rst_ni)
   `LMK_COVER(c_drop, drop_o, clk_i, rst_ni)
   `LMK_COVER(c_error_merged, take_error && (pending_q[code_pick] > 8'd1), clk_i, rst_ni)

@@ -379,6 +379,34 @@ module lmk_tbase
     );
   end
 
+  // MISS PULSES
+  // Misses on both inputs in one cycle leave a backlog, so event_missed_o keeps one pulse per
+  // missed edge. The backlog saturates, which takes both pins toggling at nearly every cycle.
+  localparam int unsigned BACKLOG_W = 17;
+
+  logic [BACKLOG_W-1:0] miss_backlog_q;
+  logic [BACKLOG_W-1:0] miss_sum;
+  logic                 miss_pulse;
+
+  always_comb begin
+    miss_sum = miss_backlog_q;
+    for (int unsigned e = 0; e < NUM_EVENT; e++) begin
+      if (missed[e] && (miss_sum != '1)) begin
+        miss_sum = miss_sum + 1'b1;
+      end
+    end
+  end
+
+  assign miss_pulse = miss_sum != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_backlog_q <= '0;
+    end else begin
+      miss_backlog_q <= miss_pulse ? miss_sum - 1'b1 : '0;
+    end
+  end
+
   // PPS
   logic              pps_on_q;
   logic [TIME_W-1:0] pps_next_q;
@@ -420,7 +448,7 @@ module lmk_tbase
   assign tic_closed_o = closed_pulse_q;
   assign tic_skipped_o = skipped_pulse_q;
   assign event_o = |detect;
-  assign event_missed_o = |missed;
+  assign event_missed_o = miss_pulse;
 
   always_comb begin
     status_o = '0;
@@ -457,5 +485,7 @@ module lmk_tbase
   `LMK_COVER(c_latch_late, latch_take && !latch_match, clk_i, rst_ni)
   `LMK_COVER(c_both_sources, periodic_due && request_due, clk_i, rst_ni)
   `LMK_COVER(c_pps, pps_hit, clk_i, rst_ni)
+  `LMK_COVER(c_double_miss, &missed, clk_i, rst_ni)
+  `LMK_ASSERT(a_miss_pulse, (|missed) |-> event_missed_o, clk_i, rst_ni)
 
 endmodule

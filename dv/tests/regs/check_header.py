@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Check the C register header against the register package, both ways."""
+"""Check the C register header and the register tables of the interface specification against
+the register package."""
 
 import os
 import re
@@ -13,6 +14,10 @@ PKG = os.path.join(ROOT, 'rtl', 'pkg', 'lmk_reg_pkg.sv')
 BASE_PKG = os.path.join(ROOT, 'rtl', 'pkg', 'lmk_pkg.sv')
 CTX_PKG = os.path.join(ROOT, 'rtl', 'pkg', 'lmk_ctx_pkg.sv')
 HEADER = os.path.join(ROOT, 'sw', 'include', 'lmk_regs.h')
+DOC = os.path.join(ROOT, 'doc', 'interface', 'registers.rst')
+
+# Register tables given as offsets inside a repeated block, with the package prefix of their names
+OFFSET_PREFIX = {'Digital front ends': 'DFE_', 'Loop profiles': ''}
 
 TYPE_WIDTH = {'int unsigned': 32, 'reg_addr_t': 16, 'reg_data_t': 32, 'logic [1:0]': 2}
 
@@ -282,9 +287,132 @@ def check_compiled(chk, values, arrays, params):
                                                                 base + index * stride))
 
 
+def parse_value(text):
+    text = text.replace(',', '').strip()
+    return int(text, 16) if text.lower().startswith('0x') else int(text)
+
+
+def doc_tables():
+    """Rows of the register tables, grouped by register, with their section heading."""
+    with open(DOC) as f:
+        lines = f.read().splitlines()
+    section = None
+    tables = []
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        if index + 1 < len(lines) and re.fullmatch(r'~+', lines[index + 1]) and line.strip():
+            section = line.strip()
+        if line.strip() == '.. list-table::':
+            rows = []
+            index += 1
+            while index < len(lines) and (not lines[index].strip() or lines[index].startswith(' ')):
+                text = lines[index]
+                if text.startswith('   * -'):
+                    rows.append([text[len('   * -'):].strip()])
+                elif text.startswith('     -') and rows:
+                    rows[-1].append(text[len('     -'):].strip())
+                index += 1
+            tables.append((section, rows))
+            continue
+        index += 1
+    return tables
+
+
+def check_document(chk, params):
+    """Addresses, field positions and reset values of the register tables."""
+    unmatched = []
+    registers = 0
+    for section, rows in doc_tables():
+        if not rows or rows[0][:6] not in (['Address', 'Name', 'Type', 'Bits', 'Field', 'Reset'],
+                                            ['Offset', 'Name', 'Type', 'Bits', 'Field', 'Reset']):
+            continue
+        prefix = OFFSET_PREFIX.get(section, '') if rows[0][0] == 'Offset' else ''
+        chk.check(rows[0][0] == 'Address' or section in OFFSET_PREFIX,
+                  'offset table in section %s has no package prefix' % section)
+        groups = []
+        for row in rows[1:]:
+            chk.check(len(row) == 7, 'table row in %s has %d cells: %s' % (section, len(row), row))
+            if len(row) != 7:
+                continue
+            if row[0]:
+                groups.append((row[0], row[1], []))
+            chk.check(bool(groups), 'table in %s starts with a continuation row' % section)
+            if groups:
+                groups[-1][2].append((row[2] or None, row[3], row[4], row[5]))
+        for address, name, fields in groups:
+            registers += 1
+            key = prefix + name
+            single = re.fullmatch(r'0x[0-9A-F]+', address)
+            repeated = re.fullmatch(r'(0x[0-9A-F]+) \+ (0x[0-9A-F]+|\d+)([a-z])', address)
+            spanned = re.fullmatch(r'(0x[0-9A-F]+) to (0x[0-9A-F]+)', address)
+            if single:
+                got = params.get('ADDR_' + key, (None,))[0]
+                chk.check(got == int(address, 16), '%s at %s in the document, %s in the package'
+                          % (name, address, 'none' if got is None else '0x%04X' % got))
+            elif repeated:
+                base, stride = int(repeated.group(1), 16), parse_value(repeated.group(2))
+                stem = re.sub(r'\[\w\]$', '', name)
+                pairs = [n[:-len('_BASE')] for n in params if n.endswith('_BASE')
+                         and n[:-len('_BASE')] + '_STRIDE' in params]
+                found = any(params[p + '_STRIDE'][0] == stride
+                            and (params[p + '_BASE'][0] == base
+                                 or params[p + '_BASE'][0] + params.get('ADDR_' + stem, (-1,))[0]
+                                 == base) for p in pairs)
+                chk.check(found, '%s at %s matches no base and stride of the package' % (name,
+                                                                                          address))
+            elif spanned:
+                first, last = name.split(' to ')
+                chk.check(params.get('ADDR_' + prefix + first, (None,))[0] == int(spanned.group(1), 16)
+                          and params.get('ADDR_' + prefix + last, (None,))[0]
+                          == int(spanned.group(2), 16),
+                          '%s at %s does not match the package' % (name, address))
+                continue
+            else:
+                chk.check(False, '%s: address %s not parsed' % (name, address))
+                continue
+
+            # Fields and the reset value put together from them
+            stem = re.sub(r'\[\w\]$', '', key)
+            value = 0
+            reset_known = True
+            for kind, bits, field, reset in fields:
+                m = re.fullmatch(r'(\d+)(?::(\d+))?', bits)
+                chk.check(m is not None, '%s: bits %s not parsed' % (name, bits))
+                if m is None:
+                    continue
+                high = int(m.group(1))
+                low = int(m.group(2)) if m.group(2) else high
+                if field:
+                    # Fields shared by several registers are named after the group in the package
+                    candidates = [stem + '_' + field, stem.split('_')[0] + '_' + field,
+                                  stem.split('_')[-1] + '_' + field,
+                                  re.sub(r'\d', '', stem) + '_' + field]
+                    found = next((c for c in candidates if c + '_LSB' in params), None)
+                    if found is None:
+                        unmatched.append('%s.%s' % (name, field))
+                    else:
+                        got = (params[found + '_LSB'][0], params[found + '_W'][0])
+                        chk.check(got == (low, high - low + 1), '%s.%s is bits %s in the document, '
+                                  'lsb %d width %d in the package' % (name, field, bits, *got))
+                if fields[0][0] == 'RW' and (kind or 'RW') == 'RW':
+                    chk.check(reset != '', '%s.%s: RW field without a reset value' % (name, field))
+                if reset:
+                    value |= parse_value(reset) << low
+                elif (kind or fields[0][0]) != 'WO':
+                    reset_known = False
+            if stem + '_RESET' in params:
+                chk.check(reset_known and value == params[stem + '_RESET'][0],
+                          '%s: reset 0x%X in the document, 0x%X in the package'
+                          % (name, value, params[stem + '_RESET'][0]))
+    chk.check(registers > 90, 'only %d registers found in the document tables' % registers)
+    print('%d registers in the document tables, %d fields named without a package constant: %s'
+          % (registers, len(unmatched), ', '.join(unmatched)))
+
+
 def main():
     chk = Checker()
-    for path in (PKG, BASE_PKG, CTX_PKG, HEADER):
+    for path in (PKG, BASE_PKG, CTX_PKG, HEADER, DOC):
         chk.check(os.path.isfile(path), 'missing file %s' % os.path.relpath(path, ROOT))
     if chk.failed:
         print('%d passed, %d failed' % (chk.passed, chk.failed))
@@ -313,6 +441,7 @@ def main():
     check_fields(chk, params)
     check_context_fields(chk, params)
     check_compiled(chk, values, arrays, params)
+    check_document(chk, params)
 
     print('%d passed, %d failed' % (chk.passed, chk.failed))
     return 1 if chk.failed else 0

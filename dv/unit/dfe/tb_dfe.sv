@@ -10,6 +10,10 @@ module tb_dfe;
   localparam int MIN_BLOCKS = 20;
   localparam int MIN_PAIRS = MIN_BLOCKS * PAIRS_PER_BLOCK;
   localparam int MIN_WINDOWS = 10;
+  localparam int unsigned DISABLE_START = 14000;
+  localparam int unsigned DISABLE_END = 16000;
+  localparam int unsigned DISABLED_ERROR_CYCLE = 15001;
+  localparam int MIN_BOUNDARY = 2;  // windows on each dead-band edge
 
   logic                      clk;
   logic                      rst_n;
@@ -122,8 +126,52 @@ module tb_dfe;
       strobe <= next_strobe;
       sample.i <= draw(offset_i);
       sample.q <= draw(offset_q);
-      valid <= next_strobe ^ (cycle + 1 == ERROR_CYCLE);
+      valid <= next_strobe ^ ((cycle + 1 == ERROR_CYCLE) || (cycle + 1 == DISABLED_ERROR_CYCLE));
       error_clear <= (cycle + 1 == ERROR_CYCLE + 5);
+      enable <= !((cycle + 1 >= DISABLE_START) && (cycle + 1 < DISABLE_END));
+    end
+  end
+
+  // AGC DEAD-BAND EDGES
+  // At the last strobe of a window the model knows the top-bin count c3, so the target is moved
+  // to put c3 exactly on an edge of the dead band before the comparison reads it in the next
+  // cycle. The two edges take turns, and on both the gain must stay where it is.
+  int window_seen;
+  int upper_hits;
+  int lower_hits;
+  int edge_window[$];
+  int edge_gain[$];
+
+  always @(negedge clk) begin
+    if (rst_n && !cfg.agc_manual && model.window_queue.size() > window_seen) begin
+      automatic int top = model.window_queue[$].counts[TOP_BIN];
+      automatic int side = (upper_hits <= lower_hits) ? 0 : 1;
+      window_seen = model.window_queue.size();
+      if (side == 0 && top >= int'(cfg.agc_deadband)) begin
+        cfg.agc_target <= HIST_W'(top - int'(cfg.agc_deadband));
+        edge_window.push_back(model.window_queue[$].cycle);
+        edge_gain.push_back(model.gain);
+        upper_hits++;
+      end else begin
+        cfg.agc_target <= HIST_W'(top + int'(cfg.agc_deadband));
+        edge_window.push_back(model.window_queue[$].cycle);
+        edge_gain.push_back(model.gain);
+        lower_hits++;
+      end
+    end
+    if (model.window_queue.size() < window_seen) window_seen = model.window_queue.size();
+
+    // The gain appears one cycle after the histogram, so compare it then
+    if (rst_n && edge_window.size() > 0 && cycle == edge_window[0] + 1) begin
+      automatic int want = edge_gain[0];
+      if (want < int'(cfg.gain_min)) want = int'(cfg.gain_min);
+      if (want > int'(cfg.gain_max)) want = int'(cfg.gain_max);
+      if (int'(gain) != want) begin
+        $error("gain %0d after a window on the dead-band edge, expected %0d", gain, want);
+        errors++;
+      end
+      void'(edge_window.pop_front());
+      void'(edge_gain.pop_front());
     end
   end
 
@@ -163,6 +211,9 @@ module tb_dfe;
     valid = 1'b0;
     enable = 1'b1;
     error_clear = 1'b0;
+    window_seen = 0;
+    upper_hits = 0;
+    lower_hits = 0;
     sample = '0;
     offset_i = $signed($urandom_range(4)) - 2;
     offset_q = $signed($urandom_range(4)) - 2;
@@ -180,7 +231,7 @@ module tb_dfe;
     cfg.gain_max = 6'(40 + $urandom_range(23));
     cfg.agc_window = 4'($urandom_range(1));
     cfg.agc_target = HIST_W'($urandom_range(200));
-    cfg.agc_deadband = HIST_W'($urandom_range(30));
+    cfg.agc_deadband = HIST_W'(1 + $urandom_range(29));
     $display("tb_dfe: irregular %0d, dc_shift %0d, fcw %h %h, shifts %0d %0d, window %0d",
              irregular, cfg.dc_shift, cfg.gps_fcw, cfg.glo_fcw, cfg.gps_shift, cfg.glo_shift,
              cfg.agc_window);
@@ -207,11 +258,19 @@ module tb_dfe;
       $error("only %0d AGC windows", model.windows);
       errors++;
     end
+    if (upper_hits < MIN_BOUNDARY || lower_hits < MIN_BOUNDARY) begin
+      $error("only %0d and %0d windows on the upper and lower dead-band edges", upper_hits,
+             lower_hits);
+      errors++;
+    end
 
     errors += model.errors;
     $display("tb_dfe: %0d inputs, %0d and %0d blocks, %0d and %0d pairs, %0d windows, %0d errors",
              model.inputs, model.dones_seen[GPS], model.dones_seen[GLO], model.pairs_checked[GPS],
              model.pairs_checked[GLO], model.windows, errors);
+    $display(
+        "tb_dfe: %0d and %0d windows on the dead-band edges, antenna disabled for cycles %0d to %0d",
+        upper_hits, lower_hits, DISABLE_START, DISABLE_END - 1);
     $display("tb_dfe: %0d of %0d GPS and %0d of %0d GLONASS samples saturated", model.clipped[GPS],
              model.band_samples[GPS].size(), model.clipped[GLO], model.band_samples[GLO].size());
     if (errors == 0) begin

@@ -1,0 +1,444 @@
+// Registers of the clone, loop profiles, bit synchronization, snapshot and search.
+module lmk_csr_units
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+  import lmk_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Access executed in this cycle, inside the unit range
+    input  logic            write_i,
+    input  logic            read_i,
+    input  reg_addr_t       addr_i,
+    input  reg_data_t       wdata_i,
+    input  logic      [3:0] wstrb_i,
+    output logic            error_o,
+    output reg_data_t       rdata_o,
+
+    // Units
+    output loop_cfg_t     loop_cfg_o,
+    output bsync_cfg_t    bsync_cfg_o,
+    output snap_cfg_t     snap_cfg_o,
+    input  snap_status_t  snap_status_i,
+    output acq_cfg_t      acq_cfg_o,
+    input  acq_status_t   acq_status_i,
+    output clone_req_t    clone_o,
+    input  clone_status_t clone_status_i
+);
+
+  `include "lmk_assert.svh"
+
+  // TABLES
+  typedef struct packed {
+    reg_addr_t addr;
+    reg_data_t mask;   // bits that are stored
+    reg_data_t reset;
+  } rw_entry_t;
+
+  typedef enum int unsigned {
+    RW_CLONE_SLOTS,
+    RW_CLONE_CODE_OFFSET,
+    RW_CLONE_CARR_OFFSET,
+    RW_CLONE_FREQ_OFFSET,
+    RW_CLONE_MODE,
+    RW_BSYNC_CTRL,
+    RW_BSYNC_GPS,
+    RW_BSYNC_GLO,
+    RW_BSYNC_MARK,
+    RW_SNAP_SOURCE,
+    RW_SNAP_LENGTH,
+    RW_SNAP_RATE,
+    RW_ACQ_SIGNAL,
+    RW_ACQ_LAGS,
+    RW_ACQ_BINS,
+    RW_ACQ_BIN_SPACING,
+    RW_ACQ_INTEGRATION,
+    RW_COUNT
+  } rw_reg_e;
+
+  typedef enum int unsigned {
+    LOOP_CTRL,
+    LOOP_PLL_K1,
+    LOOP_PLL_K2,
+    LOOP_PLL_K3,
+    LOOP_FLL_K1,
+    LOOP_FLL_K2,
+    LOOP_DLL_K1,
+    LOOP_LOCK,
+    LOOP_RW_COUNT
+  } loop_reg_e;
+
+  localparam reg_data_t AllBits = '1;
+
+  function automatic reg_data_t field(input int unsigned lsb, input int unsigned width);
+    return ((reg_data_t'(1) << width) - 1) << lsb;
+  endfunction
+
+  function automatic rw_entry_t rw_entry(input rw_reg_e index);
+    rw_entry_t entry;
+    unique case (index)
+      RW_CLONE_SLOTS: begin
+        entry.addr = ADDR_CLONE_SLOTS;
+        entry.mask = field(CLONE_SLOTS_SOURCE_LSB, CLONE_SLOTS_SOURCE_W) |
+            field(CLONE_SLOTS_TARGET_LSB, CLONE_SLOTS_TARGET_W) |
+            field(CLONE_SLOTS_ANTENNA_LSB, CLONE_SLOTS_ANTENNA_W);
+        entry.reset = CLONE_SLOTS_RESET;
+      end
+      RW_CLONE_CODE_OFFSET: entry = '{ADDR_CLONE_CODE_OFFSET, AllBits, CLONE_CODE_OFFSET_RESET};
+      RW_CLONE_CARR_OFFSET: entry = '{ADDR_CLONE_CARR_OFFSET, AllBits, CLONE_CARR_OFFSET_RESET};
+      RW_CLONE_FREQ_OFFSET: entry = '{ADDR_CLONE_FREQ_OFFSET, AllBits, CLONE_FREQ_OFFSET_RESET};
+      RW_CLONE_MODE: begin
+        entry.addr = ADDR_CLONE_MODE;
+        entry.mask = field(CLONE_MODE_INT_LEN_LSB, CLONE_MODE_INT_LEN_W) |
+            field(CLONE_MODE_PROFILE_LSB, CLONE_MODE_PROFILE_W);
+        entry.reset = CLONE_MODE_RESET;
+      end
+      RW_BSYNC_CTRL: begin
+        entry.addr = ADDR_BSYNC_CTRL;
+        entry.mask = field(BSYNC_CTRL_AUTO_LSB, BSYNC_CTRL_AUTO_W) |
+            field(BSYNC_CTRL_INT_LEN_LSB, BSYNC_CTRL_INT_LEN_W) |
+            field(BSYNC_CTRL_PROFILE_LSB, BSYNC_CTRL_PROFILE_W);
+        entry.reset = BSYNC_CTRL_RESET;
+      end
+      RW_BSYNC_GPS: entry = '{ADDR_BSYNC_GPS, AllBits, BSYNC_GPS_RESET};
+      RW_BSYNC_GLO: entry = '{ADDR_BSYNC_GLO, AllBits, BSYNC_GLO_RESET};
+      RW_BSYNC_MARK:
+      entry = '{
+          ADDR_BSYNC_MARK,
+          field(BSYNC_MARK_ERRORS_LSB, BSYNC_MARK_ERRORS_W),
+          BSYNC_MARK_RESET
+      };
+      RW_SNAP_SOURCE: begin
+        entry.addr = ADDR_SNAP_SOURCE;
+        entry.mask = field(SNAP_SOURCE_ANTENNA_LSB, SNAP_SOURCE_ANTENNA_W) |
+            field(SNAP_SOURCE_BAND_LSB, SNAP_SOURCE_BAND_W) |
+            field(SNAP_SOURCE_FDMA_LSB, SNAP_SOURCE_FDMA_W);
+        entry.reset = SNAP_SOURCE_RESET;
+      end
+      RW_SNAP_LENGTH:
+      entry = '{
+          ADDR_SNAP_LENGTH,
+          field(SNAP_LENGTH_VALUE_LSB, SNAP_LENGTH_VALUE_W),
+          SNAP_LENGTH_RESET
+      };
+      RW_SNAP_RATE:
+      entry = '{ADDR_SNAP_RATE, field(SNAP_RATE_HALF_LSB, SNAP_RATE_HALF_W), SNAP_RATE_RESET};
+      RW_ACQ_SIGNAL: begin
+        entry.addr = ADDR_ACQ_SIGNAL;
+        entry.mask = field(ACQ_SIGNAL_PRN_LSB, ACQ_SIGNAL_PRN_W) |
+            field(ACQ_SIGNAL_BAND_LSB, ACQ_SIGNAL_BAND_W);
+        entry.reset = ACQ_SIGNAL_RESET;
+      end
+      RW_ACQ_LAGS: begin
+        entry.addr = ADDR_ACQ_LAGS;
+        entry.mask = field(ACQ_LAGS_FIRST_LSB, ACQ_LAGS_FIRST_W) |
+            field(ACQ_LAGS_COUNT_LSB, ACQ_LAGS_COUNT_W);
+        entry.reset = ACQ_LAGS_RESET;
+      end
+      RW_ACQ_BINS: begin
+        entry.addr = ADDR_ACQ_BINS;
+        entry.mask = field(ACQ_BINS_FIRST_LSB, ACQ_BINS_FIRST_W) |
+            field(ACQ_BINS_COUNT_LSB, ACQ_BINS_COUNT_W);
+        entry.reset = ACQ_BINS_RESET;
+      end
+      RW_ACQ_BIN_SPACING: entry = '{ADDR_ACQ_BIN_SPACING, AllBits, ACQ_BIN_SPACING_RESET};
+      RW_ACQ_INTEGRATION: begin
+        entry.addr = ADDR_ACQ_INTEGRATION;
+        entry.mask = field(ACQ_INTEGRATION_COHERENT_LSB, ACQ_INTEGRATION_COHERENT_W) |
+            field(ACQ_INTEGRATION_NONCOHERENT_LSB, ACQ_INTEGRATION_NONCOHERENT_W);
+        entry.reset = ACQ_INTEGRATION_RESET;
+      end
+      default: entry = '0;
+    endcase
+    return entry;
+  endfunction
+
+  function automatic rw_entry_t loop_entry(input loop_reg_e index);
+    rw_entry_t entry;
+    unique case (index)
+      LOOP_CTRL: begin
+        entry.addr = ADDR_LOOP_CTRL;
+        entry.mask = field(LOOP_CTRL_PLL_ORDER_LSB, LOOP_CTRL_PLL_ORDER_W) |
+            field(LOOP_CTRL_AMBIGUITY_LSB, LOOP_CTRL_AMBIGUITY_W) |
+            field(LOOP_CTRL_FLL_LSB, LOOP_CTRL_FLL_W);
+        entry.reset = LOOP_CTRL_RESET;
+      end
+      LOOP_PLL_K1: entry = '{ADDR_LOOP_PLL_K1, AllBits, LOOP_COEFF_RESET};
+      LOOP_PLL_K2: entry = '{ADDR_LOOP_PLL_K2, AllBits, LOOP_COEFF_RESET};
+      LOOP_PLL_K3: entry = '{ADDR_LOOP_PLL_K3, AllBits, LOOP_COEFF_RESET};
+      LOOP_FLL_K1: entry = '{ADDR_LOOP_FLL_K1, AllBits, LOOP_COEFF_RESET};
+      LOOP_FLL_K2: entry = '{ADDR_LOOP_FLL_K2, AllBits, LOOP_COEFF_RESET};
+      LOOP_DLL_K1: entry = '{ADDR_LOOP_DLL_K1, AllBits, LOOP_COEFF_RESET};
+      LOOP_LOCK: entry = '{ADDR_LOOP_LOCK, AllBits, LOOP_LOCK_RESET};
+      default: entry = '0;
+    endcase
+    return entry;
+  endfunction
+
+  function automatic reg_addr_t loop_address(input reg_addr_t profile, input reg_addr_t offset);
+    return LOOP_PROFILE_BASE + profile * LOOP_PROFILE_STRIDE + offset;
+  endfunction
+
+  function automatic reg_addr_t result_address(input reg_addr_t peak, input reg_addr_t offset);
+    return ACQ_RESULT_BASE + peak * ACQ_RESULT_STRIDE + offset;
+  endfunction
+
+  // BYTE LANES
+  reg_data_t lane_mask;
+  reg_data_t wdata_lanes;  // disabled lanes read as zero, for WO bits
+
+  always_comb begin
+    for (int lane = 0; lane < REG_DATA_W / 8; lane++) begin
+      lane_mask[8*lane+:8] = {8{wstrb_i[lane]}};
+    end
+  end
+
+  assign wdata_lanes = wdata_i & lane_mask;
+
+  // RW REGISTERS
+  reg_data_t [RW_COUNT-1:0] rw_q;
+  reg_data_t [RW_COUNT-1:0] rw_merged;
+  logic      [RW_COUNT-1:0] rw_hit;
+  logic                     write_refused;
+
+  for (genvar index = 0; index < RW_COUNT; index++) begin : g_rw
+    localparam rw_entry_t Entry = rw_entry(rw_reg_e'(index));
+
+    assign rw_hit[index]    = addr_i == Entry.addr;
+    assign rw_merged[index] = ((rw_q[index] & ~lane_mask) | wdata_lanes) & Entry.mask;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rw_q[index] <= Entry.reset;
+      end else if (write_i && rw_hit[index] && !write_refused) begin
+        rw_q[index] <= rw_merged[index];
+      end
+    end
+  end
+
+  // The length limit is checked after the byte lanes are merged
+  assign write_refused = rw_hit[RW_SNAP_LENGTH] && (rw_merged[RW_SNAP_LENGTH] > SNAP_LENGTH_MAX);
+
+  // LOOP PROFILES
+  reg_data_t [NUM_PROFILE-1:0][LOOP_RW_COUNT-1:0] loop_q;
+  logic      [NUM_PROFILE-1:0][LOOP_RW_COUNT-1:0] loop_hit;
+
+  for (genvar profile = 0; profile < NUM_PROFILE; profile++) begin : g_loop
+    for (genvar index = 0; index < LOOP_RW_COUNT; index++) begin : g_reg
+      localparam rw_entry_t Entry = loop_entry(loop_reg_e'(index));
+      localparam reg_addr_t Address = loop_address(reg_addr_t'(profile), Entry.addr);
+
+      assign loop_hit[profile][index] = addr_i == Address;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          loop_q[profile][index] <= Entry.reset;
+        end else if (write_i && loop_hit[profile][index]) begin
+          loop_q[profile][index] <= ((loop_q[profile][index] & ~lane_mask) | wdata_lanes)
+                                    & Entry.mask;
+        end
+      end
+    end
+  end
+
+  // COMMANDS
+  logic hit_clone_ctrl;
+  logic hit_snap_ctrl;
+  logic hit_acq_ctrl;
+  logic clone_start_q;
+  logic snap_start_q;
+  logic acq_start_q;
+
+  assign hit_clone_ctrl = addr_i == ADDR_CLONE_CTRL;
+  assign hit_snap_ctrl  = addr_i == ADDR_SNAP_CTRL;
+  assign hit_acq_ctrl   = addr_i == ADDR_ACQ_CTRL;
+
+  // Each start leaves as a one-cycle pulse on the cycle after the write executes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clone_start_q <= 1'b0;
+      snap_start_q  <= 1'b0;
+      acq_start_q   <= 1'b0;
+    end else begin
+      clone_start_q <= write_i && hit_clone_ctrl && wdata_lanes[CLONE_CTRL_START_LSB];
+      snap_start_q  <= write_i && hit_snap_ctrl && wdata_lanes[SNAP_CTRL_START_LSB];
+      acq_start_q   <= write_i && hit_acq_ctrl && wdata_lanes[ACQ_CTRL_START_LSB];
+    end
+  end
+
+  // READ-ONLY SOURCES
+  logic      ro_hit;
+  reg_data_t ro_data;
+
+  always_comb begin
+    ro_hit  = 1'b1;
+    ro_data = '0;
+    unique case (addr_i)
+      ADDR_CLONE_STATUS: begin
+        ro_data[CLONE_STATUS_BUSY_LSB]     = clone_status_i.busy;
+        ro_data[CLONE_STATUS_DONE_LSB]     = clone_status_i.done;
+        ro_data[CLONE_STATUS_ABORTED_LSB]  = clone_status_i.aborted;
+        ro_data[CLONE_STATUS_REJECTED_LSB] = clone_status_i.rejected;
+      end
+      ADDR_SNAP_START_LO:   ro_data = snap_status_i.start_sample[REG_DATA_W-1:0];
+      ADDR_SNAP_START_HI:   ro_data = snap_status_i.start_sample[TIME_W-1:REG_DATA_W];
+      ADDR_SNAP_PHASE:      ro_data = snap_status_i.phase;
+      ADDR_SNAP_STATUS: begin
+        ro_data[SNAP_STATUS_BUSY_LSB]     = snap_status_i.busy;
+        ro_data[SNAP_STATUS_DONE_LSB]     = snap_status_i.done;
+        ro_data[SNAP_STATUS_REJECTED_LSB] = snap_status_i.rejected;
+      end
+      ADDR_ACQ_STATUS: begin
+        ro_data[ACQ_STATUS_BUSY_LSB]     = acq_status_i.busy;
+        ro_data[ACQ_STATUS_DONE_LSB]     = acq_status_i.done;
+        ro_data[ACQ_STATUS_REJECTED_LSB] = acq_status_i.rejected;
+      end
+      ADDR_ACQ_NOISE_SUM:   ro_data = acq_status_i.noise_sum;
+      ADDR_ACQ_NOISE_COUNT: ro_data = acq_status_i.noise_count;
+      default:              ro_hit = 1'b0;
+    endcase
+
+    for (int peak = 0; peak < ACQ_PEAKS; peak++) begin
+      if (addr_i == result_address(reg_addr_t'(peak), ADDR_ACQ_RESULT_POWER)) begin
+        ro_hit  = 1'b1;
+        ro_data = acq_status_i.peak[peak].power;
+      end
+      if (addr_i == result_address(reg_addr_t'(peak), ADDR_ACQ_RESULT_CELL)) begin
+        ro_hit = 1'b1;
+        ro_data[ACQ_RESULT_CELL_LAG_LSB+:ACQ_RESULT_CELL_LAG_W] = acq_status_i.peak[peak].lag;
+        ro_data[ACQ_RESULT_CELL_BIN_LSB+:ACQ_RESULT_CELL_BIN_W] = acq_status_i.peak[peak].bin;
+      end
+    end
+  end
+
+  // READ DATA AND RESPONSE
+  logic rw_any_hit;
+  logic wo_hit;
+
+  assign rw_any_hit = (|rw_hit) || (|loop_hit);
+  assign wo_hit     = hit_clone_ctrl || hit_snap_ctrl || hit_acq_ctrl;
+
+  // Commands read as 0
+  always_comb begin
+    rdata_o = ro_data;
+    for (int index = 0; index < RW_COUNT; index++) begin
+      rdata_o |= rw_hit[index] ? rw_q[index] : '0;
+    end
+    for (int profile = 0; profile < NUM_PROFILE; profile++) begin
+      for (int index = 0; index < LOOP_RW_COUNT; index++) begin
+        rdata_o |= loop_hit[profile][index] ? loop_q[profile][index] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (write_i) begin
+      error_o = !(rw_any_hit || wo_hit) || write_refused;
+    end else begin
+      error_o = !(rw_any_hit || wo_hit || ro_hit);
+    end
+  end
+
+  // CONFIGURATION OUTPUTS
+  always_comb begin
+    clone_o.start = clone_start_q;
+    clone_o.source = rw_q[RW_CLONE_SLOTS][CLONE_SLOTS_SOURCE_LSB+:CLONE_SLOTS_SOURCE_W];
+    clone_o.target = rw_q[RW_CLONE_SLOTS][CLONE_SLOTS_TARGET_LSB+:CLONE_SLOTS_TARGET_W];
+    clone_o.antenna = rw_q[RW_CLONE_SLOTS][CLONE_SLOTS_ANTENNA_LSB+:CLONE_SLOTS_ANTENNA_W];
+    clone_o.code_offset = rw_q[RW_CLONE_CODE_OFFSET];
+    clone_o.carr_offset = rw_q[RW_CLONE_CARR_OFFSET];
+    clone_o.freq_offset = rw_q[RW_CLONE_FREQ_OFFSET];
+    clone_o.int_len = rw_q[RW_CLONE_MODE][CLONE_MODE_INT_LEN_LSB+:CLONE_MODE_INT_LEN_W];
+    clone_o.profile = rw_q[RW_CLONE_MODE][CLONE_MODE_PROFILE_LSB+:CLONE_MODE_PROFILE_W];
+
+    for (int profile = 0; profile < NUM_PROFILE; profile++) begin
+      loop_cfg_o.profile[profile].pll_order =
+          loop_q[profile][LOOP_CTRL][LOOP_CTRL_PLL_ORDER_LSB+:LOOP_CTRL_PLL_ORDER_W];
+      loop_cfg_o.profile[profile].ambiguity = loop_q[profile][LOOP_CTRL][LOOP_CTRL_AMBIGUITY_LSB];
+      loop_cfg_o.profile[profile].fll = loop_q[profile][LOOP_CTRL][LOOP_CTRL_FLL_LSB];
+      loop_cfg_o.profile[profile].pll_k[0] = loop_q[profile][LOOP_PLL_K1];
+      loop_cfg_o.profile[profile].pll_k[1] = loop_q[profile][LOOP_PLL_K2];
+      loop_cfg_o.profile[profile].pll_k[2] = loop_q[profile][LOOP_PLL_K3];
+      loop_cfg_o.profile[profile].fll_k[0] = loop_q[profile][LOOP_FLL_K1];
+      loop_cfg_o.profile[profile].fll_k[1] = loop_q[profile][LOOP_FLL_K2];
+      loop_cfg_o.profile[profile].dll_k = loop_q[profile][LOOP_DLL_K1];
+      loop_cfg_o.profile[profile].lock_threshold =
+          loop_q[profile][LOOP_LOCK][LOOP_LOCK_THRESHOLD_LSB+:LOOP_LOCK_THRESHOLD_W];
+      loop_cfg_o.profile[profile].loss_time =
+          loop_q[profile][LOOP_LOCK][LOOP_LOCK_LOSS_TIME_LSB+:LOOP_LOCK_LOSS_TIME_W];
+    end
+
+    bsync_cfg_o.auto_align = rw_q[RW_BSYNC_CTRL][BSYNC_CTRL_AUTO_LSB];
+    bsync_cfg_o.int_len = rw_q[RW_BSYNC_CTRL][BSYNC_CTRL_INT_LEN_LSB+:BSYNC_CTRL_INT_LEN_W];
+    bsync_cfg_o.profile = rw_q[RW_BSYNC_CTRL][BSYNC_CTRL_PROFILE_LSB+:BSYNC_CTRL_PROFILE_W];
+    bsync_cfg_o.gps_threshold = rw_q[RW_BSYNC_GPS][BSYNC_THRESHOLD_LSB+:BSYNC_THRESHOLD_W];
+    bsync_cfg_o.gps_margin = rw_q[RW_BSYNC_GPS][BSYNC_MARGIN_LSB+:BSYNC_MARGIN_W];
+    bsync_cfg_o.glo_threshold = rw_q[RW_BSYNC_GLO][BSYNC_THRESHOLD_LSB+:BSYNC_THRESHOLD_W];
+    bsync_cfg_o.glo_margin = rw_q[RW_BSYNC_GLO][BSYNC_MARGIN_LSB+:BSYNC_MARGIN_W];
+    bsync_cfg_o.mark_errors = rw_q[RW_BSYNC_MARK][BSYNC_MARK_ERRORS_LSB+:BSYNC_MARK_ERRORS_W];
+
+    snap_cfg_o.start = snap_start_q;
+    snap_cfg_o.antenna = rw_q[RW_SNAP_SOURCE][SNAP_SOURCE_ANTENNA_LSB+:SNAP_SOURCE_ANTENNA_W];
+    snap_cfg_o.band = band_e'(rw_q[RW_SNAP_SOURCE][SNAP_SOURCE_BAND_LSB]);
+    snap_cfg_o.fdma = rw_q[RW_SNAP_SOURCE][SNAP_SOURCE_FDMA_LSB+:SNAP_SOURCE_FDMA_W];
+    snap_cfg_o.length = rw_q[RW_SNAP_LENGTH][SNAP_LENGTH_VALUE_LSB+:SNAP_LENGTH_VALUE_W];
+    snap_cfg_o.half = rw_q[RW_SNAP_RATE][SNAP_RATE_HALF_LSB];
+
+    acq_cfg_o.start = acq_start_q;
+    acq_cfg_o.prn = rw_q[RW_ACQ_SIGNAL][ACQ_SIGNAL_PRN_LSB+:ACQ_SIGNAL_PRN_W];
+    acq_cfg_o.band = band_e'(rw_q[RW_ACQ_SIGNAL][ACQ_SIGNAL_BAND_LSB]);
+    acq_cfg_o.lag_first = rw_q[RW_ACQ_LAGS][ACQ_LAGS_FIRST_LSB+:ACQ_LAGS_FIRST_W];
+    acq_cfg_o.lag_count = rw_q[RW_ACQ_LAGS][ACQ_LAGS_COUNT_LSB+:ACQ_LAGS_COUNT_W];
+    acq_cfg_o.bin_first = rw_q[RW_ACQ_BINS][ACQ_BINS_FIRST_LSB+:ACQ_BINS_FIRST_W];
+    acq_cfg_o.bin_count = rw_q[RW_ACQ_BINS][ACQ_BINS_COUNT_LSB+:ACQ_BINS_COUNT_W];
+    acq_cfg_o.bin_spacing = rw_q[RW_ACQ_BIN_SPACING];
+    acq_cfg_o.coherent =
+        rw_q[RW_ACQ_INTEGRATION][ACQ_INTEGRATION_COHERENT_LSB+:ACQ_INTEGRATION_COHERENT_W];
+    acq_cfg_o.noncoherent =
+        rw_q[RW_ACQ_INTEGRATION][ACQ_INTEGRATION_NONCOHERENT_LSB+:ACQ_INTEGRATION_NONCOHERENT_W];
+  end
+
+  // BUNDLE WIDTHS
+  // A field added to a bundle must get a register here, so a width that differs from the fields
+  // mapped above stops elaboration.
+  localparam int unsigned CloneBits = 1 + 2 * SLOT_W + ANT_W + 3 * 32 + LEN_W + PROFILE_W;
+  localparam int unsigned ProfileBits = 2 + 1 + 1 + 3 * 32 + 2 * 32 + 32 + 16 + 16;
+  localparam int unsigned BsyncBits = 1 + LEN_W + PROFILE_W + 4 * 16 + 5;
+  localparam int unsigned SnapBits = 1 + ANT_W + 1 + FDMA_W + SNAP_LENGTH_VALUE_W + 1;
+  localparam int unsigned SnapStatusBits = 3 + TIME_W + 32;
+  localparam int unsigned AcqBits = 1 + PRN_W + 1 + 8 + 8 + 16 + 8 + 32 + 4 + 8;
+  localparam int unsigned AcqStatusBits = 3 + ACQ_PEAKS * (32 + 16 + 8) + 2 * 32;
+  localparam int unsigned CloneStatusBits = 4;
+
+  localparam bit CloneMatch = $bits(clone_req_t) == CloneBits;
+  localparam bit ProfileMatch = $bits(loop_profile_t) == ProfileBits;
+  localparam bit BsyncMatch = $bits(bsync_cfg_t) == BsyncBits;
+  localparam bit SnapMatch = $bits(snap_cfg_t) == SnapBits;
+  localparam bit SnapStatusMatch = $bits(snap_status_t) == SnapStatusBits;
+  localparam bit AcqMatch = $bits(acq_cfg_t) == AcqBits;
+  localparam bit AcqStatusMatch = $bits(acq_status_t) == AcqStatusBits;
+  localparam bit CloneStatusMatch = $bits(clone_status_t) == CloneStatusBits;
+  localparam bit WidthsMatch = CloneMatch && ProfileMatch && BsyncMatch && SnapMatch
+      && SnapStatusMatch && AcqMatch && AcqStatusMatch && CloneStatusMatch;
+
+  if (!WidthsMatch) begin : g_unmapped_field
+    $error("a configuration or status bundle has a field without a register");
+  end
+
+  // ASSERTIONS
+  `LMK_ASSERT(a_one_access, !(write_i && read_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_one_hit, $onehot0({rw_hit, loop_hit, hit_clone_ctrl, hit_snap_ctrl, hit_acq_ctrl,
+                                   ro_hit}), clk_i, rst_ni)
+  `LMK_ASSERT(a_snap_length_max, rw_q[RW_SNAP_LENGTH] <= SNAP_LENGTH_MAX, clk_i, rst_ni)
+  `LMK_ASSERT(a_start_pulse, !(clone_o.start && $past(clone_o.start)) && !(snap_cfg_o.start && $past
+              (snap_cfg_o.start)) && !(acq_cfg_o.start && $past(acq_cfg_o.start)), clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(a_rdata_known, (read_i ? rdata_o : '0), clk_i, rst_ni)
+  `LMK_COVER(c_length_refused, write_i && write_refused, clk_i, rst_ni)
+  `LMK_COVER(
+      c_start_while_busy,
+      (acq_cfg_o.start && acq_status_i.busy) || (snap_cfg_o.start && snap_status_i.busy) || (clone_o.start && clone_status_i.busy),
+      clk_i, rst_ni)
+
+endmodule
