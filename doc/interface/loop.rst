@@ -4,7 +4,7 @@ Tracking loops
 lmk_loop closes the carrier and code loops of every slot in hardware.
 It observes the dump bus, keeps each dump it needs in a queue, and works through the queue one dump at a time on a fixed schedule with one pipelined CORDIC and one pipelined multiplier.
 The loop state of the 48 slots is kept in a single-port RAM.
-For a slot whose parameter word has ``rate_hw`` set, each dump ends in a rate commit into the scheduler, whose target epoch is one integration after the dump's epoch, so the new rates apply two integrations after the one that was measured.
+For a slot whose parameter word has ``rate_hw`` set, each dump that was not closed early by a mode update ends in a rate commit into the scheduler, whose target epoch is one integration after the dump's epoch, so the new rates apply two integrations after the one that was measured.
 Every slot, hardware or software, gets its discriminators, lock flags and C/N0 in the slot window.
 
 All arithmetic below is on integers.
@@ -68,7 +68,8 @@ Queue
 
 Every dump transferred on the bus is written into the queue, whatever its slot, kind or ``rate_hw`` bit, in the cycle of the transfer.
 The queue never holds the bus and has no ready.
-It keeps the slot, kind, generation, band, epoch, ``int_len``, ``profile``, the flags ``partial_valid`` and ``invalid``, both rates, the setting fields ``rate_hw``, ``fdma`` and ``int_len``, the totals and the partials.
+It keeps the slot, kind, generation, band, epoch, ``int_len``, ``profile``, the flags ``partial_valid``, ``short_int`` and ``invalid``, both rates, the setting fields ``rate_hw``, ``fdma`` and ``int_len``, and the low 28 bits of every total and partial.
+The engine's totals stay below 2^26 in magnitude, so the 28 bits lose nothing.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +79,7 @@ It keeps the slot, kind, generation, band, epoch, ``int_len``, ``profile``, the 
    * - Depth
      - 256 dumps (the smallest depth of the two-port SRAM macro)
    * - Entry
-     - 512 bits in one two-port RAM row
+     - 465 bits in one two-port RAM row
    * - Write
      - in the cycle of the transfer
    * - Drop
@@ -93,8 +94,15 @@ Order of processing
 -------------------
 
 The queue is served in order of transfer.
-A clone event is held in a one-entry register and is served before the next queue entry, after the dump in progress.
+Clone events are kept in a two-entry FIFO in order of arrival, and every held event is served before the next queue entry, after the dump in progress.
+A clone event does not wait for the response of an outstanding commit, because it changes only the target's state.
+An event that arrives while one is held takes the second entry, so two events in consecutive cycles are both served, one after the other.
+The scheduler runs one clone at a time and each needs a store capture and nine sequencer accesses, so a third event never meets two held ones. An assertion in the RTL checks this.
 Every entry is read together with its slot's state, and the state is written back at the end, so each dump sees the state left by the previous dump of its slot.
+
+The scheduler pulses the clone event before the target's first load and at least one code epoch (80,000 cycles) before the target's first dump.
+An event waits at most for the dump in progress and one held event, which is far less, so the clone is always in the target's state before its first dump is read.
+A dump of the target's old generation still in the queue is then discarded by the generation rule below.
 
 For the entry's slot let d = (dump generation - state generation) mod 16.
 
@@ -117,7 +125,7 @@ For the entry's slot let d = (dump generation - state generation) mod 16.
 
 The dump's ``first`` flag is not used, because the generation and the stage tell a new start apart.
 An accepted status dump (kind STATUS) clears the slot's state to zero with stage EMPTY and the dump's generation.
-An accepted dump with the ``invalid`` flag commits nothing. It changes only the stage, to PRIME, unless it would initialize the slot, in which case the state is left as it was.
+An accepted dump with the ``invalid`` flag commits nothing. It changes only the stage, to PRIME, and EL, unless it would initialize the slot, in which case the state is left as it was.
 
 Per-slot state
 --------------
@@ -143,7 +151,7 @@ Per-slot state
      - carrier frequency integrator, 2^-48 cycle per 100 ns
    * - A
      - 50, signed
-     - frequency-rate integrator, same unit, per integration
+     - frequency-rate integrator, same unit, per ms
    * - C0
      - 32
      - code rate at initialization
@@ -165,6 +173,18 @@ Per-slot state
    * - PI, PQ
      - 57
      - averaged prompt powers
+   * - V
+     - 3
+     - averaging weight 2^-V of the next dump, 0 to 4
+   * - EL
+     - 5
+     - low five bits of the epoch of the last accepted dump
+   * - W
+     - 32, signed
+     - DLL integrator, 2^-48 chip per band sample
+   * - RC
+     - 33
+     - code phase remainder, 2^-48 chip
    * - lock
      - 3
      - phase lock, power lock, lost
@@ -187,6 +207,7 @@ After reset the unit writes zero into the state of all 48 slots, one slot per cy
 Dumps are queued during the clear and served after it, and slot window requests are not accepted before it.
 
 A clone event copies the source's F and A to the target and adds the offset, F_target = sat_50(F_source + (freq_offset << (16 + b))), with the source's band.
+Because A is kept per ms it needs no change when the target's integration length differs from the source's.
 The target's other fields are cleared, its generation becomes the event's generation and its stage CLONED, or EMPTY if the source's stage is EMPTY.
 The target's first dump (generation equal, stage CLONED) then initializes from these integrators.
 
@@ -228,6 +249,17 @@ Rotation R(x0, y0, z0)
   In iteration i, if z >= 0 then x -= y >>> i, y += x >>> i, z -= ATAN(i), otherwise x += y >>> i, y -= x >>> i, z += ATAN(i).
   The results are x and y.
 
+Actual length
+-------------
+
+A dump closed early by a mode update (``short_int`` set) reports the ``int_len`` of the mode that ended, not the time that passed.
+The loop therefore uses n, the actual length in ms, wherever a rule below needs the length of the integration that ended:
+
+* for a short dump that does not initialize the slot, n = (epoch - EL) mod 32 if that is from 1 to ``int_len`` - 1,
+* for every other dump, and for a short dump whose difference falls outside that range, n = ``int_len``.
+
+Every accepted dump of kind DUMP writes the low five bits of its epoch into EL, except an invalid dump that would initialize the slot.
+
 Discriminators
 --------------
 
@@ -235,7 +267,7 @@ PLL
   ep = angle of V(PN.I << 2, PN.Q << 2), in 2^-20 cycle, two-quadrant (within about ±2^18).
 
 Ambiguity count
-  The count applies when the profile's AMBIGUITY bit is set and the dump's ``int_len`` (the integration that ended) is 4 ms or more. Otherwise K is 0 and eU = ep.
+  The count applies on a TRACK dump when the profile's AMBIGUITY bit is set and n is 4 ms or more. Otherwise K is 0 and eU = ep.
   The count follows the thesis (section 6.3.1.2, expression 6.3) with the known carrier step of the integration removed from the difference.
   With s = S2 (the step that took effect at the start of the integration that ended), D_a = ep - EP + 16 s and K = sat_6(K - ((D_a + 2^18) >>> 19)).
   The phase error is eU = K 2^19 + ep (2^-20 cycle).
@@ -273,20 +305,31 @@ With k1 to k3 the profile's PLL_K, f1 and f2 its FLL_K and kd its DLL_K, all uns
    * - g1
      - (f1 DF) >>> 16 if FLL is set, else 0
    * - F
-     - sat_50(F + ((k2 eU) >>> 16) + g1 + A), with the new A
+     - sat_50(F + ((k2 eU) >>> 16) + g1 + n A), with the new A
    * - s
      - sat_16((k1 eU) >>> 28), the carrier step, 2^-16 cycle
    * - carrier rate
      - rc = sat_32(F >>> (16 + b))
    * - aiding
-     - a = (AID (rc - R0)) >>> 40
+     - a = (AID (rc - R0)) >>> 24, in 2^-48 chip per band sample
    * - DLL term
-     - t = (kd DD) >>> (24 + b)
+     - t = (kd DD) >>> (8 + b), same unit
+   * - DLL integrator
+     - W = sat_32(W + ((kd DD) >>> (18 + b)))
    * - code rate
-     - clamp of C0 + a + t to 0 to 2^32 - 1
+     - c = (C0 << 16) + a + t + W with the new W, and the committed rate is c >>> 16 clamped to 0 to 2^32 - 1
+   * - code fraction
+     - f = c mod 2^16, or 0 if the rate was clamped
+   * - code step
+     - with m = 10,000 (1 + b) ``setting.int_len`` band samples and P = RC + f m, the code step is P >>> 33 (2^-15 chip) and RC becomes P mod 2^33
 
-The DLL is first order: its correction is a rate offset and is not integrated, and the carrier drives the code through the aiding.
-AID is the code-to-carrier frequency ratio times 2^40, round(2^40 / 1540) for GPS and round(2^40 x 0.511 / (1602 + 0.5625 k)) for GLONASS channel k (the slot's ``fdma``), the ratio of the channel's code rate (0.511 MHz) to its carrier (1602 + 0.5625 k MHz):
+A is per ms, so F moves by n A for the n ms that passed since the slot's previous dump.
+The code rate keeps 16 bits below the NCO's 2^-32 chip per band sample.
+The fraction that the NCO cannot take is committed as a code step for the next integration, and what is left below 2^-15 chip is carried in RC.
+W integrates 2^-10 of the DLL term per integration. It absorbs the difference between the true code rate and C0 plus the aiding, which C0's quantization alone makes up to one NCO step, so the noiseless steady-state code error goes to zero instead of settling at that difference over the DLL gain.
+The carrier drives the code through the aiding.
+AID is the code-to-carrier frequency ratio times 2^40, round(2^40 / 1540) for GPS and round(2^40 x 0.511 / (1602 + 0.5625 k)) for GLONASS channel k (the slot's ``fdma``), the ratio of the channel's code rate (0.511 MHz) to its carrier (1602 + 0.5625 k MHz).
+The same formula gives the values for k = -8 and k = +7, which the 4-bit field can hold although the band plan stops at -7 and +6:
 
 .. list-table::
    :header-rows: 1
@@ -299,14 +342,15 @@ AID is the code-to-carrier frequency ratio times 2^40, round(2^40 / 1540) for GP
      - 351582270, 351458561, 351334938, 351211403, 351087954, 350964592, 350841317
    * - k = 0 to 6
      - 350718128, 350595026, 350472010, 350349081, 350226238, 350103480, 349980809
-   * - k = -8 (outside the band plan)
-     - 351706067
+   * - k = -8 and +7 (outside the band plan)
+     - 351706067, 349858224
 
 Coefficients from bandwidths
 ----------------------------
 
 The filter is designed in the discrete domain for the two-integration delay, after the thesis (section 6.3.1.1).
-Per integration of T seconds, with e the phase error and d the frequency error in cycles per integration, the loop is a += kappa3 e + phi2 d, u += kappa2 e + phi1 d + a, step = kappa1 e, where u is the frequency in cycles per integration.
+Per integration of T seconds, with e the phase error and d the frequency error in cycles per integration, the loop is a += kappa3 e + phi2 d, u += kappa2 e + phi1 d + a, step = kappa1 e, where u is the frequency in cycles per integration and a its change per integration.
+The register A holds a per ms, which adds a second 1/T(ms) to the gains of A.
 The step and u computed from integration n apply from the start of integration n + 2.
 The closed-loop characteristic polynomial of the PLL is
 
@@ -326,10 +370,11 @@ The root follows from the noise bandwidth Bn as rho = exp(-Bn T / beta), with be
 The achieved bandwidth grows above the nominal one as Bn T grows: the dynamic profile below (30 Hz at 5 ms) has 36.2 Hz and the pull-in profile (15 Hz at 1 ms) 15.4 Hz, from the closed-loop impulse response.
 The registers are
 
-PLL_K1 = round(kappa1 2^24), PLL_K2,3 = round(kappa2,3 2^44 / N), FLL_K1,2 = round(phi1,2 2^44 / N), DLL_K1 = round(4 Bn_DLL T (1 - dt) / 2 x 2^41 / N),
+PLL_K1 = round(kappa1 2^24), PLL_K2 = round(kappa2 2^44 / N), PLL_K3 = round(kappa3 2^44 / (N T(ms))), FLL_K1 = round(phi1 2^44 / N), FLL_K2 = round(phi2 2^44 / (N T(ms))), DLL_K1 = round(4 Bn_DLL T (1 - dt) / 2 x 2^41 / N),
 
 where N = 10,000 T (ms) and dt is the tap offset in chips (DD is about 2^16 tau / (1 - dt) for a code error of tau chips).
-The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks the roots of the combined loop.
+With kappa_d = 4 Bn_DLL T the code loop is z^2 (z - 1)^2 + kappa_d (z - 1) + 2^-10 kappa_d z, whose slow root (about 1 - 2^-10 per integration) is the settling of W.
+The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks the roots of the combined carrier loop and of the code loop.
 
 .. list-table::
    :header-rows: 1
@@ -348,16 +393,22 @@ The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks t
      - 30, 2, 0.5 Hz
    * - PLL_K1, K2, K3
      - 762921, 942405, 0
-     - 4658893, 11457992, 508997
+     - 4658893, 11457992, 101799
    * - FLL_K1, K2
      - 43198337, 273745
-     - 10687488, 84440
+     - 10687488, 16888
    * - DLL_K1 (spacing 4, 1/2 chip)
      - 439805
      - 109951
-   * - Largest closed-loop root
-     - 0.9953
-     - 0.9496
+   * - LOCK THRESHOLD
+     - 6656 (26 dB-Hz)
+     - 6656 (26 dB-Hz)
+   * - LOSS_TIME
+     - 100 ms
+     - 500 ms
+   * - Largest closed-loop root, carrier and code
+     - 0.9953, 0.99886
+     - 0.9496, 0.99890
 
 Commit
 ------
@@ -379,9 +430,10 @@ Commit
    * - rate_b.carr_step
      - s (the step from the first dump, or 0 on a PRIME dump)
    * - rate_b.code_step
-     - 0
+     - the code step above
 
-A commit is made for an accepted dump of kind DUMP without the invalid flag whose ``setting.rate_hw`` is set.
+A commit is made for an accepted dump of kind DUMP without the invalid flag and without ``short_int`` whose ``setting.rate_hw`` is set.
+A short dump commits nothing, because the commit of the slot's previous dump targets an epoch after it and would still be pending in the scheduler, which refuses the commit.
 The unit has at most one commit outstanding and waits for its response before it offers the next.
 A refused response increments the slot's 8-bit REFUSED count, which saturates at 255.
 A late update is the scheduler's outcome (tracking section) and is not seen here.
@@ -394,26 +446,33 @@ The dump that initializes a slot (stage EMPTY, a newer generation or the clone's
 * F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A.
 * C0 and R0 take the dump's code and carrier rates.
 * PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step.
-* PI and PQ take this dump's powers, CN0 is computed from them, the lock flags and the timer clear, and the stage becomes PRIME.
+* PI and PQ take this dump's powers with V = 0, CN0 is computed from them, the lock flags and the timer clear, and the stage becomes PRIME.
+* W = 0 and RC = 0 before the code rules are applied, so the code rate is c with t = 0.
 * The window shows eU = ep, DF = 0 and this dump's DD.
-* The commit carries F, the code rate C0 + a with t = 0, and the step s.
+* The commit carries F, the code rate and code step from c, and the step s.
 
-A PRIME dump still carries the error from before the first step, so its PLL and FLL filters hold, K stays 0 and its commit's step is 0.
-The DLL, the lock detectors and C/N0 run, and the stage becomes TRACK.
+A PRIME dump still carries the error from before the first step, so the PLL and FLL terms (t3, g2, k2 eU and g1) are taken as 0, K stays 0 and its commit's step is 0.
+F still adds n A, and the PRIME commit carries that new F.
+The DLL with W and RC, the lock detectors and C/N0 run, and the stage becomes TRACK.
 A TRACK dump runs everything.
-A slot whose ``rate_hw`` is clear runs the same rules with F and A held, and its S1 is 0 since it commits nothing.
-After every accepted dump PP = PN, EP = ep and S2 takes S1 before S1 takes this dump's step.
+A short dump runs the discriminators, the lock detectors and C/N0 with its n, takes the PLL and FLL terms as 0 and adds n A to F, and holds W and RC. It commits nothing and its stage rules are those of its stage.
+A slot whose ``rate_hw`` is clear runs the same rules, except that F, A, W and RC are held after its initializing dump.
+S1 takes the carrier step of this dump's commit, or 0 if it makes none.
+After every accepted dump PP = PN, EP = ep and S2 takes S1 before S1 takes its new value.
 
 Lock detectors and C/N0
 -----------------------
 
-The prompt powers are PI = PN.I^2 << 2 shP and PQ = PN.Q^2 << 2 shP (57 bits), averaged as P = P + ((x - P) >>> 4) from the second dump on.
+The prompt powers are x_I = PN.I^2 << 2 shP and x_Q = PN.Q^2 << 2 shP (57 bits).
+The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q and V = 0.
+A TRACK dump averages as P = P + ((x - P) >>> V) and then sets V = min(V + 1, 4).
+The first TRACK dump, the first with the carrier step applied, therefore replaces both powers, and the weight halves per dump down to the steady 1/16.
 With S = PI - PQ (averaged), C/N0 is zero if S <= 0 or PQ = 0, and otherwise
 
-L = LOG(S) - LOG(PQ) - 256 + LT(int_len), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
+L = LOG(S) - LOG(PQ) - 256 + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
 
 LOG(x) = 256 p + m for x >= 1, with p the index of the leading one of x and m the eight bits below it (filled with zeros below bit 0).
-LT(n) = round(256 log2(1000 / n)) for the dump's ``int_len`` n from 1 to 20 (a length outside that range takes LT(1)):
+LT(n) = round(256 log2(1000 / n)) for the actual length n from 1 to 20 (a length outside that range takes LT(1)):
 
 2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666, 1633, 1604, 1577, 1551, 1527, 1505, 1484, 1464, 1445.
 
@@ -421,10 +480,18 @@ This is C/N0 = S / (2 PQ T) in the log domain (10 log10 2 = 3083 / 1024).
 Phase lock holds when PI > 4 PQ (averaged), that is cos 2 phi above 0.6, and power lock when CN0 is at least the profile's LOCK THRESHOLD.
 The slot is locked when both hold.
 
-The loss timer clears while the slot is locked and otherwise adds ``int_len`` (saturating at 65535).
+The loss timer clears while the slot is locked and otherwise adds n (saturating at 65535).
 When it reaches LOSS_TIME (not 0) and the lost flag is clear, the lost flag and the slot's sticky LOST bit are set and ``lock_lost_o`` pulses once.
 The lost flag clears when the slot is locked again. The slot keeps running throughout.
 The lock flags and the timer update on every accepted dump of kind DUMP without the invalid flag, except the one that initializes the slot.
+
+Loss of lock is the lost flag.
+The phase-lock flag alone may drop during a dynamic transient that the loop rides out, because the Costas detector sees the error only within a quarter cycle while the ambiguity count keeps the cycle.
+A profile keeps lock across an event when the lost flag stays clear and the carrier slips no half cycle, so LOSS_TIME must be longer than the phase-lock dropout of the largest event the profile is meant for.
+For the dynamic profile a 10 g step gives a peak carrier error of 0.34 cycle and 260 ms without phase lock in the noiseless run of ``make test-one TEST=unit_loop``, with no slip.
+Its LOSS_TIME of 500 ms leaves margin above that dropout and still reports a real loss within half a second.
+The LOCK THRESHOLD of 26 dB-Hz lies 9 dB below the 35 dB-Hz floor, so the C/N0 estimate does not fail the power lock at the floor.
+The check with noise at 35 dB-Hz belongs to the closed-loop statistical runs, not to this unit's test.
 
 Slot window registers
 ---------------------
@@ -496,11 +563,11 @@ Timing
    * - Item
      - Cycles
    * - Dump processing, queue pop to state write-back
-     - 68 (the budget is 400), one dump after another, measured as 68 by ``make test-one TEST=unit_loop`` for 48 slots at 1 ms
+     - 73 (the budget is 400), one dump after another, measured as 73 by ``make test-one TEST=unit_loop`` for 48 slots at 1 ms
    * - Commit offered
-     - in the cycle after the write-back, 69 cycles after the dump's transfer when the unit was idle, and held until ready
+     - in the cycle after the write-back, 74 cycles after the dump's transfer when the unit was idle, and held until ready
    * - Clone event
-     - served in 3 cycles after the dump in progress, and the next dump starts in the cycle after
+     - served in 3 cycles after the dump in progress (4 cycles per held event, one idle cycle between), and the next dump starts in the cycle after
    * - Queue peak with 48 slots at 1 ms
      - 48, measured by the same test
    * - State clear after reset

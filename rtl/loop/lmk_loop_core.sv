@@ -39,7 +39,7 @@ module lmk_loop_core
 
   `include "lmk_assert.svh"
 
-  localparam int unsigned LAST_CYCLE = 67;
+  localparam int unsigned LAST_CYCLE = 72;
   localparam int unsigned TAP_E = 0;
   localparam int unsigned TAP_P = 1;
   localparam int unsigned TAP_L = 2;
@@ -51,20 +51,21 @@ module lmk_loop_core
     JOB_CLONE = 2'd3
   } job_e;
 
-  job_e                          job_q;
-  logic        [JOB_CYCLE_W-1:0] cycle_q;
-  logic        [     SLOT_W-1:0] clear_slot_q;
-  logic                          clone_pending_q;
-  logic        [     SLOT_W-1:0] clone_source_q;
-  logic        [     SLOT_W-1:0] clone_target_q;
-  logic        [      GEN_W-1:0] clone_generation_q;
-  logic signed [           31:0] clone_offset_q;
-  loop_stage_e                   source_stage_q;
-  band_e                         source_band_q;
-  logic signed [    INTEG_W-1:0] source_freq_q;
-  logic signed [    INTEG_W-1:0] source_accel_q;
-  logic                          stall;
-  logic                          finish;
+  job_e                           job_q;
+  logic         [JOB_CYCLE_W-1:0] cycle_q;
+  logic         [     SLOT_W-1:0] clear_slot_q;
+  clone_event_t [CLONE_DEPTH-1:0] clone_q;  // entry 0 is served first
+  logic                           clone_pending;
+  logic         [     SLOT_W-1:0] clone_source;
+  logic         [     SLOT_W-1:0] clone_target;
+  logic         [      GEN_W-1:0] clone_generation;
+  logic signed  [           31:0] clone_offset;
+  loop_stage_e                    source_stage_q;
+  band_e                          source_band_q;
+  logic signed  [    INTEG_W-1:0] source_freq_q;
+  logic signed  [    INTEG_W-1:0] source_accel_q;
+  logic                           stall;
+  logic                           finish;
 
   function automatic logic at(input logic [JOB_CYCLE_W-1:0] cycle, input int unsigned value);
     return at_cycle(cycle, value);
@@ -90,7 +91,7 @@ module lmk_loop_core
         end
         JOB_IDLE: begin
           cycle_q <= '0;
-          if (clone_pending_q) begin
+          if (clone_pending) begin
             job_q <= JOB_CLONE;
           end else if (!queue_empty_i) begin
             job_q   <= JOB_DUMP;
@@ -115,29 +116,45 @@ module lmk_loop_core
   end
 
   // The pop is cycle 0 of a dump job, taken in the idle cycle that starts it.
-  assign queue_pop_o = (job_q == JOB_IDLE) && !clone_pending_q && !queue_empty_i;
+  assign queue_pop_o = (job_q == JOB_IDLE) && !clone_pending && !queue_empty_i;
   assign init_done_o = job_q != JOB_CLEAR;
 
-  // CLONE EVENT
+  // CLONE EVENTS
+  // Two entries, served in order of arrival. The scheduler runs one clone at a time, and each
+  // needs a store capture and nine sequencer accesses, so a third event finds an entry free.
+  logic clone_done;
+
+  assign clone_done = (job_q == JOB_CLONE) && at(cycle_q, 2);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clone_pending_q    <= 1'b0;
-      clone_source_q     <= '0;
-      clone_target_q     <= '0;
-      clone_generation_q <= '0;
-      clone_offset_q     <= '0;
+      clone_q <= '0;
     end else begin
-      if (clone_i.valid) begin
-        clone_pending_q    <= 1'b1;
-        clone_source_q     <= clone_i.source;
-        clone_target_q     <= clone_i.target;
-        clone_generation_q <= clone_i.generation;
-        clone_offset_q     <= clone_i.freq_offset;
-      end else if ((job_q == JOB_CLONE) && at(cycle_q, 2)) begin
-        clone_pending_q <= 1'b0;
+      if (clone_done) begin
+        clone_q[0] <= clone_q[1];
+        clone_q[1] <= '0;
+        if (clone_i.valid) begin
+          if (clone_q[1].valid) begin
+            clone_q[1] <= clone_i;
+          end else begin
+            clone_q[0] <= clone_i;
+          end
+        end
+      end else if (clone_i.valid) begin
+        if (!clone_q[0].valid) begin
+          clone_q[0] <= clone_i;
+        end else if (!clone_q[1].valid) begin
+          clone_q[1] <= clone_i;
+        end
       end
     end
   end
+
+  assign clone_pending    = clone_q[0].valid;
+  assign clone_source     = clone_q[0].source;
+  assign clone_target     = clone_q[0].target;
+  assign clone_generation = clone_q[0].generation;
+  assign clone_offset     = clone_q[0].freq_offset;
 
   always_ff @(posedge clk_i) begin
     if ((job_q == JOB_CLONE) && at(cycle_q, 1)) begin
@@ -153,10 +170,10 @@ module lmk_loop_core
   always_comb begin
     logic signed [INTEG_W+1:0] offset;
     logic signed [INTEG_W+1:0] sum;
-    offset = (INTEG_W + 2)'(clone_offset_q) <<< (16 + int'(source_band_q));
+    offset = (INTEG_W + 2)'(clone_offset) <<< (16 + int'(source_band_q));
     sum = (INTEG_W + 2)'(source_freq_q) + offset;
     clone_state = '0;
-    clone_state.generation = clone_generation_q;
+    clone_state.generation = clone_generation;
     clone_state.band = source_band_q;
     if (source_stage_q != STAGE_EMPTY) begin
       clone_state.stage = STAGE_CLONED;
@@ -186,27 +203,44 @@ module lmk_loop_core
   logic accept_q;
   logic init_q;
   logic from_clone_q;
-  logic run_filters_q;
+  logic run_filters_q;  // the PLL and FLL terms apply
+  logic coast_q;  // F and A update
+  logic dll_q;  // W and RC update
+  logic seed_q;  // the prompt powers restart
+  logic [LEN_W-1:0] length_q;  // n, actual length of the integration
   logic ambiguity_q;
   logic measure_q;  // a DUMP without the invalid flag that updates the slot
   logic commit_need_q;
 
   always_ff @(posedge clk_i) begin
     if (dump_job && at(cycle_q, 3)) begin
-      logic [GEN_W-1:0] age;
-      logic             empty;
-      logic             init;
-      age   = entry_q.generation - state_q.generation;
-      empty = state_q.stage == STAGE_EMPTY;
-      init  = empty || (age != '0) || (state_q.stage == STAGE_CLONED);
+      logic [      GEN_W-1:0] age;
+      logic                   empty;
+      logic                   init;
+      logic                   track;
+      logic [EPOCH_LOW_W-1:0] elapsed;
+      logic [      LEN_W-1:0] length;
+      age     = entry_q.generation - state_q.generation;
+      empty   = state_q.stage == STAGE_EMPTY;
+      init    = empty || (age != '0) || (state_q.stage == STAGE_CLONED);
+      track   = !init && (state_q.stage == STAGE_TRACK);
+      elapsed = EPOCH_LOW_W'(entry_q.epoch) - state_q.epoch_low;
+      length  = entry_q.int_len;
+      if (entry_q.short_int && !init && (elapsed != '0)
+          && (LEN_W'(elapsed) < entry_q.int_len)) begin
+        length = LEN_W'(elapsed);
+      end
       accept_q <= empty || !age[GEN_W-1];
       init_q <= init;
       from_clone_q <= !empty && (age == '0) && (state_q.stage == STAGE_CLONED);
-      run_filters_q <= !init && (state_q.stage == STAGE_TRACK) && entry_q.rate_hw;
-      ambiguity_q   <= !init && (state_q.stage == STAGE_TRACK) && profile.ambiguity
-                       && (entry_q.int_len >= LEN_W'(4));
+      run_filters_q <= track && entry_q.rate_hw && !entry_q.short_int;
+      coast_q <= !init && entry_q.rate_hw;
+      dll_q <= !init && entry_q.rate_hw && !entry_q.short_int;
+      seed_q <= !track;
+      length_q <= length;
+      ambiguity_q <= track && profile.ambiguity && (length >= LEN_W'(4));
       measure_q <= !entry_q.status && !entry_q.invalid;
-      commit_need_q <= !entry_q.status && !entry_q.invalid && entry_q.rate_hw;
+      commit_need_q <= !entry_q.status && !entry_q.invalid && entry_q.rate_hw && !entry_q.short_int;
     end
   end
 
@@ -218,8 +252,8 @@ module lmk_loop_core
 
   lmk_loop_front u_front (
       .clk_i          (clk_i),
-      .sums_i         (entry_q.total),
-      .part_i         (entry_q.partial),
+      .sums_i         (widen(entry_q.total)),
+      .part_i         (widen(entry_q.partial)),
       .partial_valid_i(entry_q.partial_valid),
       .norm_i_o       (norm_i),
       .norm_q_o       (norm_q),
@@ -297,6 +331,12 @@ module lmk_loop_core
   logic signed [     FRAC_W-1:0] carr_out;
   logic signed [       FRAC_W:0] delta;
   logic        [     FRAC_W-1:0] code_out;
+  logic        [CODE_FRAC_W-1:0] code_frac;
+  logic        [  SAMPLES_W-1:0] samples;
+  logic signed [     STEP_W-1:0] code_step;
+  logic        [ CODE_REM_W-1:0] code_rem;
+  logic signed [ CODE_INT_W-1:0] code_int;
+  logic        [AVG_COUNT_W-1:0] avg_count;
 
   // OPERAND SELECTION
   logic signed [      MUL_W-1:0] prev_i;
@@ -362,13 +402,17 @@ module lmk_loop_core
         mul_a = MUL_W'({1'b0, profile.fll_k[1]});
         mul_b = MUL_W'(fll_disc_q);
       end
-      JOB_CYCLE_W'(41): begin
+      JOB_CYCLE_W'(42): begin
         mul_a = MUL_W'({1'b0, aid_ratio(entry_q.band, entry_q.fdma)});
         mul_b = MUL_W'(delta);
       end
       JOB_CYCLE_W'(61): begin
         mul_a = MUL_W'({1'b0, profile.dll_k});
         mul_b = MUL_W'(dll_disc_q);
+      end
+      JOB_CYCLE_W'(67): begin
+        mul_a = MUL_W'({1'b0, code_frac});
+        mul_b = MUL_W'({1'b0, samples});
       end
       default: mul_valid = 1'b0;
     endcase
@@ -427,10 +471,11 @@ module lmk_loop_core
       .cycle_i         (cycle_q),
       .product_i       (product),
       .prompt_shift_i  (prompt_shift),
-      .init_i          (init_q),
-      .int_len_i       (entry_q.int_len),
+      .seed_i          (seed_q),
+      .int_len_i       (length_q),
       .power_i_i       (state_q.power_i),
       .power_q_i       (state_q.power_q),
+      .avg_count_i     (state_q.avg_count),
       .timer_i         (state_q.timer),
       .lost_i          (state_q.lost),
       .lock_threshold_i(profile.lock_threshold),
@@ -438,6 +483,7 @@ module lmk_loop_core
       .log_ratio_o     (log_ratio),
       .power_i_o       (power_i_avg),
       .power_q_o       (power_q_avg),
+      .avg_count_o     (avg_count),
       .phase_lock_o    (phase_lock),
       .power_lock_o    (power_lock),
       .cn0_o           (cn0),
@@ -489,19 +535,30 @@ module lmk_loop_core
       .init_i       (init_q),
       .from_clone_i (from_clone_q),
       .run_i        (run_filters_q),
+      .coast_i      (coast_q),
+      .dll_i        (dll_q),
       .band_i       (entry_q.band),
+      .length_i     (length_q),
+      .next_len_i   (entry_q.next_len),
       .carr_rate_i  (entry_q.carr_rate),
       .code_rate_i  (entry_q.code_rate),
       .freq_i       (state_q.freq),
       .accel_i      (state_q.accel),
       .carr_ref_i   (state_q.carr_ref),
       .code_ref_i   (state_q.code_ref),
+      .code_rem_i   (state_q.code_rem),
+      .code_int_i   (state_q.code_int),
       .step_o       (step_q),
       .freq_o       (freq_out),
       .accel_o      (accel_out),
       .carr_rate_o  (carr_out),
       .delta_o      (delta),
-      .code_rate_o  (code_out)
+      .code_rate_o  (code_out),
+      .code_frac_o  (code_frac),
+      .samples_o    (samples),
+      .code_step_o  (code_step),
+      .code_rem_o   (code_rem),
+      .code_int_o   (code_int)
   );
 
   // NEXT STATE
@@ -510,7 +567,9 @@ module lmk_loop_core
   logic                     write_state;
 
   always_comb begin
-    if (init_q) begin
+    if (!commit_need_q) begin
+      step_commit = '0;
+    end else if (init_q) begin
       step_commit = STEP_W'(angle_q >>> 4);
     end else if (run_filters_q) begin
       step_commit = step_q;
@@ -528,6 +587,7 @@ module lmk_loop_core
     end else if (entry_q.invalid) begin
       write_state = accept_q && !init_q;
       next_state.stage = STAGE_PRIME;
+      next_state.epoch_low = EPOCH_LOW_W'(entry_q.epoch);
     end else begin
       next_state.stage = init_q ? STAGE_PRIME : STAGE_TRACK;
       next_state.generation = entry_q.generation;
@@ -540,10 +600,14 @@ module lmk_loop_core
       next_state.prev_q = norm_q[TAP_P];
       next_state.prev_angle = angle_q;
       next_state.amb = init_q ? '0 : amb_q;
-      next_state.step_last = entry_q.rate_hw ? step_commit : '0;
+      next_state.step_last = step_commit;
       next_state.step_before = init_q ? '0 : state_q.step_last;
       next_state.power_i = power_i_avg;
       next_state.power_q = power_q_avg;
+      next_state.avg_count = avg_count;
+      next_state.epoch_low = EPOCH_LOW_W'(entry_q.epoch);
+      next_state.code_rem = code_rem;
+      next_state.code_int = code_int;
       next_state.phase_lock = init_q ? 1'b0 : phase_lock;
       next_state.power_lock = init_q ? 1'b0 : power_lock;
       next_state.lost = init_q ? 1'b0 : lost;
@@ -581,7 +645,7 @@ module lmk_loop_core
         commit_q.rate_a.code_rate <= code_out;
         commit_q.rate_b.target    <= entry_q.epoch + EPOCH_W'(entry_q.next_len);
         commit_q.rate_b.carr_step <= step_commit;
-        commit_q.rate_b.code_step <= '0;
+        commit_q.rate_b.code_step <= code_step;
         commit_slot_q             <= entry_q.slot;
       end else if (commit_q.valid && commit_ready_i) begin
         commit_q.valid <= 1'b0;
@@ -626,11 +690,11 @@ module lmk_loop_core
       JOB_CLONE: begin
         if (at(cycle_q, 0)) begin
           ram_req_o  = 1'b1;
-          ram_addr_o = clone_source_q;
+          ram_addr_o = clone_source;
         end else if (at(cycle_q, 2)) begin
           ram_req_o = 1'b1;
           ram_we_o = 1'b1;
-          ram_addr_o = clone_target_q;
+          ram_addr_o = clone_target;
           ram_wdata_o = clone_state;
         end
       end
@@ -656,12 +720,13 @@ module lmk_loop_core
   `LMK_ASSERT(ResponseExpected,
               commit_rsp_i.valid |-> waiting_q || (commit_q.valid && commit_ready_i), clk_i, rst_ni)
   `LMK_ASSERT(DumpWithinBudget, job_cycles_q < 9'(LOOP_BUDGET), clk_i, rst_ni)
-  `LMK_ASSERT(CloneNotOverrun, clone_i.valid |-> !clone_pending_q, clk_i, rst_ni)
+  `LMK_ASSERT(CloneNotOverrun, clone_i.valid |-> !clone_q[CLONE_DEPTH-1].valid || clone_done,
+              clk_i, rst_ni)
   `LMK_ASSERT(CordicResultOnSchedule, dump_job && (at(cycle_q, 22) || at(cycle_q, 30) || at(
                                       cycle_q, 42) || at(cycle_q, 60)) |-> cordic_valid_out, clk_i,
               rst_ni)
-  `LMK_ASSERT(ProductOnSchedule,
-              dump_job && (at(cycle_q, 28) || at(cycle_q, 65)) |-> mul_valid_out, clk_i, rst_ni)
+  `LMK_ASSERT(ProductOnSchedule, dump_job && (at(cycle_q, 28) || at(cycle_q, 65) || at(cycle_q, 71
+                                 )) |-> mul_valid_out, clk_i, rst_ni)
   `LMK_ASSERT(DllOutputInRange, dump_job && at(cycle_q, 60
                                 ) |-> (cordic_y_out < 20'sd33000) && (cordic_y_out > -20'sd33000),
               clk_i, rst_ni)

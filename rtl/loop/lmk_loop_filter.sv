@@ -1,4 +1,4 @@
-// Carrier filters, carrier aiding and the code rate of one dump.
+// Carrier filters, carrier aiding and the code rate and code step of one dump.
 module lmk_loop_filter
   import lmk_pkg::*;
   import lmk_loop_pkg::*;
@@ -11,46 +11,70 @@ module lmk_loop_filter
     input  logic                          fll_i,          // the profile's FLL assistance
     input  logic                          init_i,         // the dump initializes the slot
     input  logic                          from_clone_i,
-    input  logic                          run_i,          // the filters update
+    input  logic                          run_i,          // the PLL and FLL terms apply
+    input  logic                          coast_i,        // F and A update
+    input  logic                          dll_i,          // W and RC update
     input  band_e                         band_i,
+    input  logic        [      LEN_W-1:0] length_i,       // actual length of the integration
+    input  logic        [      LEN_W-1:0] next_len_i,     // length of the next integration
     input  logic        [     FRAC_W-1:0] carr_rate_i,    // the dump's rates
     input  logic        [     FRAC_W-1:0] code_rate_i,
     input  logic signed [    INTEG_W-1:0] freq_i,         // the slot's state
     input  logic signed [    INTEG_W-1:0] accel_i,
     input  logic signed [     FRAC_W-1:0] carr_ref_i,
     input  logic        [     FRAC_W-1:0] code_ref_i,
+    input  logic        [ CODE_REM_W-1:0] code_rem_i,
+    input  logic signed [ CODE_INT_W-1:0] code_int_i,
     output logic signed [     STEP_W-1:0] step_o,
     output logic signed [    INTEG_W-1:0] freq_o,
     output logic signed [    INTEG_W-1:0] accel_o,
     output logic signed [     FRAC_W-1:0] carr_rate_o,
-    output logic signed [       FRAC_W:0] delta_o,        // multiplier operand on cycle 41
-    output logic        [     FRAC_W-1:0] code_rate_o
+    output logic signed [       FRAC_W:0] delta_o,        // multiplier operand on cycle 42
+    output logic        [     FRAC_W-1:0] code_rate_o,
+    output logic        [CODE_FRAC_W-1:0] code_frac_o,    // multiplier operand on cycle 67
+    output logic        [  SAMPLES_W-1:0] samples_o,
+    output logic signed [     STEP_W-1:0] code_step_o,
+    output logic        [ CODE_REM_W-1:0] code_rem_o,
+    output logic signed [ CODE_INT_W-1:0] code_int_o
 );
 
-  logic signed [ STEP_W-1:0] step_q;
-  logic signed [INTEG_W-1:0] t2_q;
-  logic signed [INTEG_W-1:0] t3_q;
-  logic signed [INTEG_W-1:0] g1_q;
-  logic signed [INTEG_W-1:0] g2_q;
-  logic signed [INTEG_W-1:0] accel_new_q;
-  logic signed [INTEG_W-1:0] freq_new_q;
-  logic signed [ FRAC_W-1:0] carr_out_q;
-  logic signed [   FRAC_W:0] delta_q;
-  logic signed [ FRAC_W-1:0] aid_term_q;
-  logic signed [ FRAC_W-1:0] dll_term_q;
-  logic        [ FRAC_W-1:0] code_out_q;
-  logic signed [INTEG_W-1:0] freq_out;
-  logic signed [INTEG_W-1:0] accel_out;
+  localparam int unsigned SCALED_W = INTEG_W + LEN_W + 1;
+  localparam int unsigned CODE_W = FRAC_W + CODE_FRAC_W + 2;
+  localparam int unsigned AID_W = 40;
+  localparam int unsigned TERM_W = 42;
+  localparam int unsigned SAMPLES_PER_MS = 10000;
+
+  logic signed [     STEP_W-1:0] step_q;
+  logic signed [    INTEG_W-1:0] t2_q;
+  logic signed [    INTEG_W-1:0] t3_q;
+  logic signed [    INTEG_W-1:0] g1_q;
+  logic signed [    INTEG_W-1:0] g2_q;
+  logic signed [    INTEG_W-1:0] accel_new_q;
+  logic signed [   SCALED_W-1:0] accel_scaled_q;
+  logic signed [    INTEG_W+1:0] freq_part_q;
+  logic signed [    INTEG_W-1:0] freq_new_q;
+  logic signed [     FRAC_W-1:0] carr_out_q;
+  logic signed [       FRAC_W:0] delta_q;
+  logic signed [      AID_W-1:0] aid_term_q;
+  logic signed [     TERM_W-1:0] dll_term_q;
+  logic signed [ CODE_INT_W-1:0] code_int_new_q;
+  logic        [     FRAC_W-1:0] code_out_q;
+  logic        [CODE_FRAC_W-1:0] code_frac_q;
+  logic signed [     STEP_W-1:0] code_step_q;
+  logic        [ CODE_REM_W-1:0] code_rem_new_q;
+  logic signed [    INTEG_W-1:0] freq_out;
+  logic signed [    INTEG_W-1:0] accel_out;
 
   function automatic logic signed [INTEG_W-1:0] scaled_term(input logic signed [PROD_W-1:0] value);
     return INTEG_W'(value >>> 16);
   endfunction
 
+  // INTEGRATORS
   always_comb begin
     if (init_i) begin
       freq_out  = from_clone_i ? freq_i : INTEG_W'($signed(carr_rate_i)) <<< (16 + int'(band_i));
       accel_out = from_clone_i ? accel_i : '0;
-    end else if (run_i) begin
+    end else if (coast_i) begin
       freq_out  = freq_new_q;
       accel_out = accel_new_q;
     end else begin
@@ -72,19 +96,34 @@ module lmk_loop_filter
           step_q <= STEP_W'(raw);
         end
       end
-      if (at_cycle(cycle_i, 29)) t2_q <= scaled_term(product_i);
-      if (at_cycle(cycle_i, 30)) t3_q <= third_order_i ? scaled_term(product_i) : '0;
-      if (at_cycle(cycle_i, 35)) g1_q <= fll_i ? scaled_term(product_i) : '0;
-      if (at_cycle(cycle_i, 36)) g2_q <= fll_i ? scaled_term(product_i) : '0;
+      if (at_cycle(cycle_i, 29)) t2_q <= run_i ? scaled_term(product_i) : '0;
+      if (at_cycle(cycle_i, 30)) t3_q <= (run_i && third_order_i) ? scaled_term(product_i) : '0;
+      if (at_cycle(cycle_i, 35)) g1_q <= (run_i && fll_i) ? scaled_term(product_i) : '0;
+      if (at_cycle(cycle_i, 36)) g2_q <= (run_i && fll_i) ? scaled_term(product_i) : '0;
       if (at_cycle(cycle_i, 37)) begin
         accel_new_q <=
             saturate_integ((INTEG_W + 2)'(accel_i) + (INTEG_W + 2)'(t3_q) + (INTEG_W + 2)'(g2_q));
       end
+
+      // A is per ms, so F moves by the length times A.
       if (at_cycle(cycle_i, 38)) begin
-        freq_new_q <= saturate_integ((INTEG_W + 2)'(freq_i) + (INTEG_W + 2)'(t2_q)
-                                     + (INTEG_W + 2)'(g1_q) + (INTEG_W + 2)'(accel_new_q));
+        accel_scaled_q <= SCALED_W'(accel_new_q) * $signed({1'b0, length_i});
+        freq_part_q <= (INTEG_W + 2)'(freq_i) + (INTEG_W + 2)'(t2_q) + (INTEG_W + 2)'(g1_q);
       end
       if (at_cycle(cycle_i, 39)) begin
+        logic signed [SCALED_W:0] sum;
+        logic signed [SCALED_W:0] top;
+        top = (SCALED_W + 1)'({1'b0, {(INTEG_W - 1) {1'b1}}});
+        sum = (SCALED_W + 1)'(freq_part_q) + (SCALED_W + 1)'(accel_scaled_q);
+        if (sum > top) begin
+          freq_new_q <= INTEG_W'(top);
+        end else if (sum < -top - 1) begin
+          freq_new_q <= INTEG_W'(-top - 1);
+        end else begin
+          freq_new_q <= INTEG_W'(sum);
+        end
+      end
+      if (at_cycle(cycle_i, 40)) begin
         logic signed [INTEG_W-1:0] rate;
         rate = freq_out >>> (16 + int'(band_i));
         if (rate > INTEG_W'(32'sh7fffffff)) begin
@@ -95,28 +134,56 @@ module lmk_loop_filter
           carr_out_q <= FRAC_W'(rate);
         end
       end
-      if (at_cycle(cycle_i, 40)) begin
+      if (at_cycle(cycle_i, 41)) begin
         delta_q <= (FRAC_W + 1)'(carr_out_q) -
             (FRAC_W + 1)'($signed(init_i ? carr_rate_i : carr_ref_i));
       end
-      if (at_cycle(cycle_i, 45)) aid_term_q <= FRAC_W'(product_i >>> 40);
+
+      // CODE RATE WITH 16 BITS BELOW THE NCO'S
+      if (at_cycle(cycle_i, 46)) aid_term_q <= AID_W'(product_i >>> 24);
       if (at_cycle(cycle_i, 65)) begin
-        dll_term_q <= init_i ? '0 : FRAC_W'(product_i >>> (24 + int'(band_i)));
+        logic signed [CODE_INT_W+1:0] sum;
+        sum = (CODE_INT_W + 2)'(code_int_i) + (CODE_INT_W + 2)'(product_i >>> (18 + int'(band_i)));
+        dll_term_q <= init_i ? '0 : TERM_W'(product_i >>> (8 + int'(band_i)));
+        if (init_i) begin
+          code_int_new_q <= '0;
+        end else if (!dll_i) begin
+          code_int_new_q <= code_int_i;
+        end else if (sum > (CODE_INT_W + 2)'(32'sh7fffffff)) begin
+          code_int_new_q <= 32'sh7fffffff;
+        end else if (sum < -(CODE_INT_W + 2)'(33'sh80000000)) begin
+          code_int_new_q <= -32'sh80000000;
+        end else begin
+          code_int_new_q <= CODE_INT_W'(sum);
+        end
       end
       if (at_cycle(cycle_i, 66)) begin
-        logic signed [FRAC_W+2:0] code;
-        code = (FRAC_W + 3)'({1'b0, init_i ? code_rate_i : code_ref_i})
-             + (FRAC_W + 3)'(aid_term_q) + (FRAC_W + 3)'(dll_term_q);
+        logic signed [CODE_W-1:0] code;
+        code = (CODE_W'({1'b0, init_i ? code_rate_i : code_ref_i}) <<< CODE_FRAC_W)
+             + CODE_W'(aid_term_q) + CODE_W'(dll_term_q) + CODE_W'(code_int_new_q);
         if (code < 0) begin
-          code_out_q <= '0;
-        end else if (code > (FRAC_W + 3)'(33'h0ffffffff)) begin
-          code_out_q <= '1;
+          code_out_q  <= '0;
+          code_frac_q <= '0;
+        end else if (code >= (CODE_W'(1) <<< (FRAC_W + CODE_FRAC_W))) begin
+          code_out_q  <= '1;
+          code_frac_q <= '0;
         end else begin
-          code_out_q <= FRAC_W'(code);
+          code_out_q  <= code[CODE_FRAC_W+:FRAC_W];
+          code_frac_q <= code[CODE_FRAC_W-1:0];
         end
+      end
+
+      // The fraction below the NCO's rate goes into the code step over the next integration.
+      if (at_cycle(cycle_i, 71)) begin
+        logic [CODE_REM_W+3:0] phase;
+        phase = (CODE_REM_W + 4)'(init_i ? '0 : code_rem_i) + (CODE_REM_W + 4)'(product_i);
+        code_step_q    <= STEP_W'(phase[CODE_REM_W+3:CODE_REM_W]);
+        code_rem_new_q <= phase[CODE_REM_W-1:0];
       end
     end
   end
+
+  assign samples_o = (SAMPLES_W'(next_len_i) * SAMPLES_W'(SAMPLES_PER_MS)) << int'(band_i);
 
   assign step_o = step_q;
   assign freq_o = freq_out;
@@ -124,5 +191,9 @@ module lmk_loop_filter
   assign carr_rate_o = carr_out_q;
   assign delta_o = delta_q;
   assign code_rate_o = code_out_q;
+  assign code_frac_o = code_frac_q;
+  assign code_step_o = code_step_q;
+  assign code_rem_o = (init_i || dll_i) ? code_rem_new_q : code_rem_i;
+  assign code_int_o = code_int_new_q;
 
 endmodule

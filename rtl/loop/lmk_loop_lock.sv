@@ -8,10 +8,11 @@ module lmk_loop_lock
     input  logic        [JOB_CYCLE_W-1:0] cycle_i,
     input  logic signed [     PROD_W-1:0] product_i,
     input  logic        [    SHIFT_W-1:0] prompt_shift_i,
-    input  logic                          init_i,
-    input  logic        [      LEN_W-1:0] int_len_i,
+    input  logic                          seed_i,            // the powers restart from this dump
+    input  logic        [      LEN_W-1:0] int_len_i,         // actual length of the integration
     input  logic        [    POWER_W-1:0] power_i_i,         // averages of the slot's state
     input  logic        [    POWER_W-1:0] power_q_i,
+    input  logic        [AVG_COUNT_W-1:0] avg_count_i,
     input  logic        [    TIMER_W-1:0] timer_i,
     input  logic                          lost_i,
     input  logic        [           15:0] lock_threshold_i,
@@ -19,6 +20,7 @@ module lmk_loop_lock
     output logic signed [        LOG_W:0] log_ratio_o,       // multiplier operand on cycle 22
     output logic        [    POWER_W-1:0] power_i_o,
     output logic        [    POWER_W-1:0] power_q_o,
+    output logic        [AVG_COUNT_W-1:0] avg_count_o,
     output logic                          phase_lock_o,
     output logic                          power_lock_o,
     output logic        [      CN0_W-1:0] cn0_o,
@@ -67,9 +69,12 @@ module lmk_loop_lock
   endfunction
 
   function automatic logic [POWER_W-1:0] average(input logic [POWER_W-1:0] avg,
-                                                 input logic signed [POWER_W+1:0] diff);
-    return POWER_W'($signed({2'b00, avg}) + (diff >>> 4));
+                                                 input logic signed [POWER_W+1:0] diff,
+                                                 input logic [AVG_COUNT_W-1:0] shift);
+    return POWER_W'($signed({2'b00, avg}) + (diff >>> shift));
   endfunction
+
+  logic [AVG_COUNT_W-1:0] avg_count_q;
 
   // SCHEDULE
   always_ff @(posedge clk_i) begin
@@ -85,8 +90,15 @@ module lmk_loop_lock
         diff_q_q <= $signed({2'b00, power_q_new_q}) - $signed({2'b00, power_q_i});
       end
       if (at_cycle(cycle_i, 17)) begin
-        power_i_avg_q <= init_i ? power_i_new_q : average(power_i_i, diff_i_q);
-        power_q_avg_q <= init_i ? power_q_new_q : average(power_q_i, diff_q_q);
+        power_i_avg_q <= seed_i ? power_i_new_q : average(power_i_i, diff_i_q, avg_count_i);
+        power_q_avg_q <= seed_i ? power_q_new_q : average(power_q_i, diff_q_q, avg_count_i);
+        if (seed_i) begin
+          avg_count_q <= '0;
+        end else if (avg_count_i < AVG_COUNT_W'(AVG_SHIFT)) begin
+          avg_count_q <= avg_count_i + 1'b1;
+        end else begin
+          avg_count_q <= AVG_COUNT_W'(AVG_SHIFT);
+        end
       end
       if (at_cycle(cycle_i, 18)) begin
         signal_q     <= $signed({1'b0, power_i_avg_q}) - $signed({1'b0, power_q_avg_q});
@@ -142,6 +154,7 @@ module lmk_loop_lock
   assign log_ratio_o = log_ratio_q;
   assign power_i_o = power_i_avg_q;
   assign power_q_o = power_q_avg_q;
+  assign avg_count_o = avg_count_q;
   assign phase_lock_o = phase_lock_q;
   assign power_lock_o = power_lock_q;
   assign cn0_o = cn0_q;

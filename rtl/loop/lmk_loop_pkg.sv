@@ -36,6 +36,15 @@ package lmk_loop_pkg;
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned CN0_W = 16;
   localparam int unsigned REFUSED_W = 8;
+  localparam int unsigned STORED_W = COMB_W;  // queued correlator value
+  localparam int unsigned EPOCH_LOW_W = 5;  // epoch bits kept for the actual length
+  localparam int unsigned AVG_COUNT_W = 3;
+  localparam int unsigned AVG_SHIFT = 4;  // steady averaging weight 1/16
+  localparam int unsigned CODE_FRAC_W = 16;  // code rate bits below 2^-32
+  localparam int unsigned CODE_REM_W = 33;  // code phase remainder, 2^-48 chip
+  localparam int unsigned CODE_INT_W = 32;  // DLL integrator, 2^-48 chip per sample
+  localparam int unsigned SAMPLES_W = 20;  // band samples in an integration
+  localparam int unsigned CLONE_DEPTH = 2;
 
   localparam int unsigned QUARTER = 1 << 18;  // a quarter cycle in 2^-20 units
   localparam int unsigned ROT_INPUT = 19898;  // 2^15 over the CORDIC gain
@@ -49,8 +58,19 @@ package lmk_loop_pkg;
   } loop_stage_e;
 
   // QUEUE ENTRY
+  // Totals and partials keep their low 28 bits, so the short flag fits the 512-bit row.
+  typedef struct packed {
+    logic signed [STORED_W-1:0] e_i;
+    logic signed [STORED_W-1:0] e_q;
+    logic signed [STORED_W-1:0] p_i;
+    logic signed [STORED_W-1:0] p_q;
+    logic signed [STORED_W-1:0] l_i;
+    logic signed [STORED_W-1:0] l_q;
+  } loop_epl_t;
+
   typedef struct packed {
     logic                     status;         // kind STATUS
+    logic                     short_int;      // closed early by a mode update
     logic [SLOT_W-1:0]        slot;
     logic [GEN_W-1:0]         generation;
     band_e                    band;
@@ -64,8 +84,8 @@ package lmk_loop_pkg;
     logic                     rate_hw;
     logic signed [FDMA_W-1:0] fdma;
     logic [LEN_W-1:0]         next_len;       // integration that starts on the epoch
-    epl_t                     total;
-    epl_t                     partial;
+    loop_epl_t                total;
+    loop_epl_t                partial;
   } loop_entry_t;
 
   // PER-SLOT STATE
@@ -74,7 +94,7 @@ package lmk_loop_pkg;
     logic [GEN_W-1:0]             generation;
     band_e                        band;
     logic signed [INTEG_W-1:0]    freq;         // F, 2^-48 cycle per 100 ns
-    logic signed [INTEG_W-1:0]    accel;        // A, per integration
+    logic signed [INTEG_W-1:0]    accel;        // A, per ms
     logic [FRAC_W-1:0]            code_ref;     // C0
     logic signed [FRAC_W-1:0]     carr_ref;     // R0
     logic signed [NORM_W-1:0]     prev_i;
@@ -85,6 +105,10 @@ package lmk_loop_pkg;
     logic signed [STEP_W-1:0]     step_before;  // S2
     logic [POWER_W-1:0]           power_i;
     logic [POWER_W-1:0]           power_q;
+    logic [AVG_COUNT_W-1:0]       avg_count;    // V, averaging weight 2^-V
+    logic [EPOCH_LOW_W-1:0]       epoch_low;    // EL
+    logic [CODE_REM_W-1:0]        code_rem;     // RC
+    logic signed [CODE_INT_W-1:0] code_int;     // W
     logic                         phase_lock;
     logic                         power_lock;
     logic                         lost;
@@ -156,8 +180,31 @@ package lmk_loop_pkg;
       4'sd4:   return 30'd350226238;
       4'sd5:   return 30'd350103480;
       4'sd6:   return 30'd349980809;
+      4'sd7:   return 30'd349858224;  // outside the band plan
       default: return 30'd351706067;  // k = -8, outside the band plan
     endcase
+  endfunction
+
+  function automatic epl_t widen(input loop_epl_t value);
+    epl_t result;
+    result.e_i = ACC_W'(value.e_i);
+    result.e_q = ACC_W'(value.e_q);
+    result.p_i = ACC_W'(value.p_i);
+    result.p_q = ACC_W'(value.p_q);
+    result.l_i = ACC_W'(value.l_i);
+    result.l_q = ACC_W'(value.l_q);
+    return result;
+  endfunction
+
+  function automatic loop_epl_t narrow(input epl_t value);
+    loop_epl_t result;
+    result.e_i = STORED_W'(value.e_i);
+    result.e_q = STORED_W'(value.e_q);
+    result.p_i = STORED_W'(value.p_i);
+    result.p_q = STORED_W'(value.p_q);
+    result.l_i = STORED_W'(value.l_i);
+    result.l_q = STORED_W'(value.l_q);
+    return result;
   endfunction
 
   // round(256 log2(1000 / len))

@@ -47,13 +47,14 @@ module lmk_loop_queue
     entry.profile = dump_i.profile;
     entry.partial_valid = dump_i.flags.partial_valid;
     entry.invalid = dump_i.flags.invalid;
+    entry.short_int = dump_i.flags.short_int;
     entry.carr_rate = dump_i.carr_rate;
     entry.code_rate = dump_i.code_rate;
     entry.rate_hw = dump_i.setting.rate_hw;
     entry.fdma = dump_i.setting.fdma;
     entry.next_len = dump_i.setting.int_len;
-    entry.total = dump_i.total;
-    entry.partial = dump_i.partial;
+    entry.total = narrow(dump_i.total);
+    entry.partial = narrow(dump_i.partial);
   end
 
   lmk_ram_tp #(

@@ -196,7 +196,7 @@ package lmk_ctx_pkg;
     logic rejected;
   } clone_status_t;
 
-  // Pulsed when the target's words are written, at least one round before its first load
+  // Pulsed when the target's words are written, before its first load and a code epoch before its first dump
   typedef struct packed {
     logic                   valid;
     logic [SLOT_W-1:0]      source;

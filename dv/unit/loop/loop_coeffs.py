@@ -9,6 +9,7 @@ import numpy as np
 SAMPLES_PER_MS = 10000  # GPS band samples, the filter's rate unit
 BETA_THIRD = 1.04
 BETA_SECOND = 0.625
+DLL_INTEGRAL = 1024
 
 
 def pll_third(rho):
@@ -45,7 +46,14 @@ def closed_loop_poly(kappa, phi):
     return 2 * z ** 3 * zm1 * u_den + u_num * (z + 1) * z + 2 * k1 * z * z * u_den
 
 
-def profile(pll_order, pll_bn, fll_bn, dll_bn, int_len, spacing):
+def dll_poly(kappa_dll):
+    """Code loop with the two-integration delay and the integrator at 2^-10 of the DLL term."""
+    z = np.poly1d([1, 0])
+    zm1 = np.poly1d([1, -1])
+    return z * z * zm1 * zm1 + kappa_dll * zm1 + (kappa_dll / DLL_INTEGRAL) * z
+
+
+def profile(pll_order, pll_bn, fll_bn, dll_bn, int_len, spacing, lock_db, loss_ms):
     t = int_len * 1e-3
     n = SAMPLES_PER_MS * int_len
     if pll_order == 3:
@@ -58,18 +66,22 @@ def profile(pll_order, pll_bn, fll_bn, dll_bn, int_len, spacing):
     regs = {
         "pll_k1": round(kappa[0] * 2 ** 24),
         "pll_k2": round(kappa[1] * 2 ** 44 / n),
-        "pll_k3": round(kappa[2] * 2 ** 44 / n),
+        # A is kept per ms, so its gains carry one more 1/int_len.
+        "pll_k3": round(kappa[2] * 2 ** 44 / (n * int_len)),
         "fll_k1": round(phi[0] * 2 ** 44 / n),
-        "fll_k2": round(phi[1] * 2 ** 44 / n),
+        "fll_k2": round(phi[1] * 2 ** 44 / (n * int_len)),
         "dll_k": round(kappa_dll * (1 - offset) / 2 * 2 ** 41 / n),
+        "lock_threshold": round(lock_db * 256),
+        "loss_time": loss_ms,
     }
     radius = max(abs(np.roots(closed_loop_poly(kappa, phi).c)))
-    return kappa, phi, regs, radius
+    dll_radius = max(abs(np.roots(dll_poly(kappa_dll).c)))
+    return kappa, phi, regs, radius, dll_radius
 
 
 def tables():
     aid = [round(2 ** 40 / 1540)]
-    for k in range(-7, 7):
+    for k in range(-8, 8):
         aid.append(round(2 ** 40 * 0.511 / (1602 + 0.5625 * k)))
     atan = [round(2 ** 20 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(16)]
     gain = 1.0
@@ -85,20 +97,22 @@ def main():
     args = parser.parse_args()
     if args.tables:
         aid, atan, xk, log_len = tables()
-        print("aid (GPS, then GLONASS k = -7 to 6):", aid)
+        print("aid (GPS, then GLONASS k = -8 to 7):", aid)
         print("atan:", atan)
         print("rotation input:", xk)
         print("log2(1000/len) x 256:", log_len)
         return
     examples = [
-        ("pull-in", 2, 15.0, 8.0, 2.0, 1, 4),
-        ("dynamic", 3, 30.0, 2.0, 0.5, 5, 4),
+        ("pull-in", 2, 15.0, 8.0, 2.0, 1, 4, 26.0, 100),
+        ("dynamic", 3, 30.0, 2.0, 0.5, 5, 4, 26.0, 500),
     ]
-    for name, order, pll_bn, fll_bn, dll_bn, int_len, spacing in examples:
-        kappa, phi, regs, radius = profile(order, pll_bn, fll_bn, dll_bn, int_len, spacing)
+    for name, order, pll_bn, fll_bn, dll_bn, int_len, spacing, lock_db, loss_ms in examples:
+        kappa, phi, regs, radius, dll_radius = profile(order, pll_bn, fll_bn, dll_bn, int_len, spacing,
+                                           lock_db, loss_ms)
         print(f"{name}: order {order}, Bn {pll_bn}/{fll_bn}/{dll_bn} Hz, {int_len} ms, spacing {spacing}")
         print("  kappa", [f"{v:.6g}" for v in kappa], "phi", [f"{v:.6g}" for v in phi])
-        print("  registers", regs, f"largest closed-loop root {radius:.4f}")
+        print("  registers", regs)
+        print(f"  largest closed-loop root {radius:.4f}, code loop {dll_radius:.5f}")
 
 
 if __name__ == "__main__":

@@ -284,9 +284,9 @@ module tb_loop;
     cfg.profile[1].ambiguity = 1'b1;
     cfg.profile[1].pll_k[0] = 32'd4658893;
     cfg.profile[1].pll_k[1] = 32'd11457992;
-    cfg.profile[1].pll_k[2] = 32'd508997;
+    cfg.profile[1].pll_k[2] = 32'd101799;
     cfg.profile[1].fll_k[0] = 32'd10687488;
-    cfg.profile[1].fll_k[1] = 32'd84440;
+    cfg.profile[1].fll_k[1] = 32'd16888;
     cfg.profile[1].dll_k = 32'd109951;
     cfg.profile[1].lock_threshold = 16'd0;
     cfg.profile[1].loss_time = 16'd0;
@@ -294,6 +294,13 @@ module tb_loop;
     cfg.profile[2] = cfg.profile[0];
     cfg.profile[2].lock_threshold = 16'(35 * 256);
     cfg.profile[2].loss_time = 16'd10;
+    // Dynamic profile with the worked loss time. The noiseless plant has no noise floor for
+    // C/N0, so the threshold stays at zero and lock means phase lock.
+    cfg.profile[3] = cfg.profile[1];
+    cfg.profile[3].loss_time = 16'd500;
+    // Never in power lock, so the loss timer counts every dump
+    cfg.profile[4] = cfg.profile[0];
+    cfg.profile[4].lock_threshold = 16'hffff;
   endtask
 
   // RESET
@@ -359,8 +366,8 @@ module tb_loop;
         fail($sformatf("no commit for slot %0d", n));
         continue;
       end
-      // An idle unit offers the commit 69 cycles after the transfer.
-      if ((commits[count].at - last_transfer_at) != 69 * 10) begin
+      // An idle unit offers the commit 74 cycles after the transfer.
+      if ((commits[count].at - last_transfer_at) != 74 * 10) begin
         fail($sformatf(
              "commit %0d cycles after the dump", (commits[count].at - last_transfer_at) / 10));
       end
@@ -482,8 +489,22 @@ module tb_loop;
   // Integer rules of the specification for a slot whose prompt fits in 16 bits.
   longint ref_pi;
   longint ref_pq;
+  int     ref_count;
   int     ref_timer;
   bit     ref_lost;
+
+  // The initializing and PRIME dumps and the first TRACK dump take the powers as they are,
+  // then the weight halves per dump down to 1/16.
+  function automatic void ref_average(input longint pi_new, input longint pq_new, input bit seed);
+    if (seed || (ref_count == 0)) begin
+      ref_pi = pi_new;
+      ref_pq = pq_new;
+    end else begin
+      ref_pi = ref_pi + ((pi_new - ref_pi) >>> ref_count);
+      ref_pq = ref_pq + ((pq_new - ref_pq) >>> ref_count);
+    end
+    ref_count = seed ? 0 : ((ref_count < 4) ? ref_count + 1 : 4);
+  endfunction
 
   function automatic int ref_log(input longint x);
     int p;
@@ -594,31 +615,51 @@ module tb_loop;
   endtask
 
   // TEST: FILTER ARITHMETIC
-  // Three dumps of one slot on the dynamic profile. The third commit follows from the
-  // discriminators that the window shows, through the filter rules of the specification.
-  task automatic test_filter();
+  // Three dumps of one slot on the dynamic profile. The second and third commits follow from
+  // the discriminators that the window shows, through the filter rules of the specification.
+  longint filter_freq;  // F and A of the GPS slot after its third dump
+  longint filter_accel;
+  longint filter_freq_glo;  // F of the GLONASS slot (k = +7)
+
+  function automatic longint aid_ratio(input band_e band, input int fdma);
+    if (band == BAND_GPS) return 713968589;
+    return longint'($floor(1099511627776.0 * 0.511 / (1602.0 + 0.5625 * fdma) + 0.5));
+  endfunction
+
+  task automatic test_filter(input int slot, input band_e band, input int fdma, input int next_len);
     dump_args_t a;
     int base;
+    int b;
     int angles[3] = '{300, -900, 1500};  // prompt angles, 2^-20 cycle
     logic [31:0] pll;
     logic [31:0] fll;
     logic [31:0] dll;
+    longint dll_seen[3];
     longint e_u;
     longint d_f;
     longint d_d;
+    longint kd;
     longint accel;
     longint freq;
     longint rate;
     longint step;
     longint code;
+    longint frac;
+    longint samples;
+    longint phase;
+    longint remainder;
+    longint integral;
     longint aid;
     longint first_step;
     real expected_fll;
     rate_commit_t c;
-    a = default_args(45, 7);
+    b = (band == BAND_GLO);
+    a = default_args(slot, 7);
+    a.band = band;
+    a.fdma = fdma;
     a.profile = 1;
     a.int_len = 5;
-    a.next_len = 5;
+    a.next_len = next_len;
     a.carr_rate = 32'd2000000;
     a.code_rate = 32'd439374970;
     a.pe_i = 9000;
@@ -635,18 +676,19 @@ module tb_loop;
       send(make_dump(a));
       a.epoch += 5;
       wait_commits(base + n + 1, 500);
+      wait_idle(4);
+      read(slot, 4, dll);
+      dll_seen[n] = longint'($signed(dll));
     end
     if (commits.size() != base + 3) begin
-      fail("filter test: commits missing");
+      fail($sformatf("filter test: %0d commits for 3 dumps", commits.size() - base));
       return;
     end
-    wait_idle(4);
-    read(45, 2, pll);
-    read(45, 3, fll);
-    read(45, 4, dll);
+    read(slot, 2, pll);
+    read(slot, 3, fll);
     e_u = longint'($signed(pll));
     d_f = longint'($signed(fll));
-    d_d = longint'($signed(dll));
+    d_d = dll_seen[2];
     first_step = longint'(commits[base].commit.rate_b.carr_step);
     // Discriminators against real arithmetic
     if ((e_u - angles[2] > 12) || (angles[2] - e_u > 12))
@@ -658,27 +700,54 @@ module tb_loop;
     if ((real'(d_d) - 32768.0 * (81.0 - 49.0) / 130.0 > 64.0) || (32768.0 * (81.0 - 49.0) / 130.0 - real'(d_d) > 64.0)) begin
       fail($sformatf("DLL discriminator %0d", d_d));
     end
-    // Filters
+    kd = longint'(cfg.profile[1].dll_k);
+    aid = aid_ratio(band, fdma);
+    samples = 10000 * next_len * (1 + b);
+
+    // Second dump: no carrier change, the DLL with its integrator and the code step
+    integral = (kd * dll_seen[1]) >>> (18 + b);
+    code = (longint'(a.code_rate) <<< 16) + ((kd * dll_seen[1]) >>> (8 + b)) + integral;
+    frac = code & 65535;
+    phase = frac * samples;
+    step = phase >>> 33;
+    remainder = phase & ((64'd1 << 33) - 1);
+    c = commits[base+1].commit;
+    if (c.rate_b.carr_step != 0) fail("second dump stepped the carrier");
+    if (c.rate_a.carr_rate != a.carr_rate) fail("second dump moved the carrier rate");
+    if (c.rate_a.code_rate != 32'(code >>> 16))
+      fail($sformatf("second code rate %0d, expected %0d", c.rate_a.code_rate, code >>> 16));
+    if (c.rate_b.code_step != 16'(step))
+      fail($sformatf("second code step %0d, expected %0d", c.rate_b.code_step, step));
+
+    // Third dump: A is per ms, so F moves by five times A
     accel = ((longint'(cfg.profile[1].pll_k[2]) * e_u) >>> 16) + ((longint'(cfg.profile[1].fll_k[1]) * d_f) >>> 16);
-    freq = (longint'(a.carr_rate) <<< 16) + ((longint'(cfg.profile[1].pll_k[1]) * e_u) >>> 16)
-         + ((longint'(cfg.profile[1].fll_k[0]) * d_f) >>> 16) + accel;
-    rate = freq >>> 16;
+    freq = (longint'(a.carr_rate) <<< (16 + b)) + ((longint'(cfg.profile[1].pll_k[1]) * e_u) >>> 16)
+         + ((longint'(cfg.profile[1].fll_k[0]) * d_f) >>> 16) + 5 * accel;
+    rate = freq >>> (16 + b);
     step = (longint'(cfg.profile[1].pll_k[0]) * e_u) >>> 28;
-    aid = 713968589;
-    code = longint'(a.code_rate) + ((aid * (rate - longint'(a.carr_rate))) >>> 40)
-         + ((longint'(cfg.profile[1].dll_k) * d_d) >>> 24);
+    integral += (kd * d_d) >>> (18 + b);
+    code = (longint'(a.code_rate) <<< 16) + ((aid * (rate - longint'(a.carr_rate))) >>> 24)
+         + ((kd * d_d) >>> (8 + b)) + integral;
+    frac = code & 65535;
+    phase = remainder + frac * samples;
     c = commits[base+2].commit;
     if (c.rate_b.carr_step != 16'(step))
       fail($sformatf("filter step %0d, expected %0d", c.rate_b.carr_step, step));
     if (c.rate_a.carr_rate != 32'(rate))
       fail($sformatf("filter carrier rate %0d, expected %0d", c.rate_a.carr_rate, rate));
-    if (c.rate_a.code_rate != 32'(code))
-      fail($sformatf("filter code rate %0d, expected %0d", c.rate_a.code_rate, code));
-    if (commits[base+1].commit.rate_b.carr_step != 0) fail("second dump stepped the carrier");
-    if (commits[base+1].commit.rate_a.carr_rate != a.carr_rate)
-      fail("second dump moved the carrier rate");
-    $display("filter: third commit matches the filter rules (step %0d, rate %0d, code rate %0d)",
-             step, rate, code);
+    if (c.rate_a.code_rate != 32'(code >>> 16))
+      fail($sformatf("filter code rate %0d, expected %0d", c.rate_a.code_rate, code >>> 16));
+    if (c.rate_b.code_step != 16'(phase >>> 33))
+      fail($sformatf("filter code step %0d, expected %0d", c.rate_b.code_step, phase >>> 33));
+    if (band == BAND_GPS) begin
+      filter_freq  = freq;
+      filter_accel = accel;
+    end else begin
+      filter_freq_glo = freq;
+    end
+    $display("filter %s k=%0d: second and third commits match the filter rules (code steps %0d and %0d, step %0d, rate %0d, code rate %0d)",
+             band.name(), fdma, commits[base+1].commit.rate_b.code_step, phase >>> 33, step, rate,
+             code >>> 16);
   endtask
 
   // TEST: 48 SLOTS AT 1 MS
@@ -780,13 +849,7 @@ module tb_loop;
       a.pp_q = (n % 2) ? 150 : -150;
       pi_new = longint'(a.pp_i) * a.pp_i;
       pq_new = longint'(a.pp_q) * a.pp_q;
-      if (n == 0) begin
-        ref_pi = pi_new;
-        ref_pq = pq_new;
-      end else begin
-        ref_pi = ref_pi + ((pi_new - ref_pi) >>> 4);
-        ref_pq = ref_pq + ((pq_new - ref_pq) >>> 4);
-      end
+      ref_average(pi_new, pq_new, n < 2);
       send(make_dump(a));
       a.first = 1'b0;
       a.epoch += 1;
@@ -874,6 +937,15 @@ module tb_loop;
   // CLOSED-LOOP PLANT
   // The plant integrates carrier and code against the committed rates and steps. A commit
   // applies at the start of the integration whose start epoch equals its target.
+  real plant_code_frac = -1.0;  // code rate below the NCO's quantum, or natural if negative
+  real plant_accel = 0.0;  // carrier Doppler rate from plant_step_at on, Hz/s
+  int  plant_step_at = -1;  // dump index of the acceleration step
+  bit  plant_watch = 1'b0;  // read the lock flags after every dump
+  real plant_tau_mean;  // code error over the last quarter of the run, chips
+  real plant_phase_peak;  // largest carrier error from the step on, cycles
+  real plant_slip;  // carrier error gained from the step to the end, cycles
+  int  plant_unlocked_ms;  // longest stretch without phase lock from the step on
+  int  plant_lost;  // dumps that showed the lost flag
   task automatic run_plant(input int slot, input band_e band, input int fdma, input int profile,
                            input int int_len, input real freq_error_hz, input real code_error_chips,
                            input int dumps, input real amplitude, output real phase_error,
@@ -888,6 +960,9 @@ module tb_loop;
     real                 phase;  // carrier error at the integration start, cycles
     real                 tau;  // code error, received minus prompt, chips
     real                 offset;
+    real                 unwrapped;  // carrier error without the Costas wrap
+    real                 step_phase;
+    int                  unlocked;
     logic         [31:0] epoch;
     logic         [31:0] carr_rate;
     logic         [31:0] code_rate;
@@ -899,6 +974,9 @@ module tb_loop;
     code_hz        = (band == BAND_GPS) ? 1.023e6 : 0.511e6;
     true_freq      = 2000.0 / (samples_per_ms * 1000.0);
     true_code      = (code_hz + 2000.0 * code_hz / carrier_hz) / (samples_per_ms * 1000.0);
+    if (plant_code_frac >= 0.0) begin
+      true_code = ($floor(true_code * 4294967296.0) + plant_code_frac) / 4294967296.0;
+    end
     nco_freq       = true_freq - freq_error_hz / (samples_per_ms * 1000.0);
     nco_code       = true_code;
     carr_rate      = 32'($rtoi(nco_freq * 4294967296.0));
@@ -914,6 +992,14 @@ module tb_loop;
     a.int_len      = int_len;
     a.next_len     = int_len;
     base           = commits.size();
+    plant_tau_mean = 0.0;
+    plant_phase_peak = 0.0;
+    plant_slip = 0.0;
+    plant_unlocked_ms = 0;
+    plant_lost = 0;
+    unwrapped = 0.0;
+    step_phase = 0.0;
+    unlocked = 0;
     for (int n = 0; n < dumps; n++) begin
       real n_samples;
       real mean_phase;
@@ -922,12 +1008,18 @@ module tb_loop;
       real amp;
       real e_amp;
       real l_amp;
+      real rate;  // cycles per sample squared
+      rate = (plant_step_at >= 0 && n >= plant_step_at) ?
+          plant_accel / (samples_per_ms * samples_per_ms * 1.0e6) : 0.0;
+      if (n == plant_step_at) step_phase = unwrapped;
       // Updates that apply at this integration's start
       for (int k = 0; k < pending.size(); k++) begin
         if (pending[k].rate_b.target == epoch) begin
           carr_rate = pending[k].rate_a.carr_rate;
           code_rate = pending[k].rate_a.code_rate;
           phase -= real'(pending[k].rate_b.carr_step) / 65536.0;
+          unwrapped -= real'(pending[k].rate_b.carr_step) / 65536.0;
+          tau -= real'(pending[k].rate_b.code_step) / 32768.0;
           pending.delete(k);
           break;
         end
@@ -936,7 +1028,7 @@ module tb_loop;
       nco_code = real'(code_rate) / 4294967296.0;
       n_samples = samples_per_ms * int_len;
       dfreq = true_freq - nco_freq;
-      mean_phase = phase + dfreq * n_samples / 2.0;
+      mean_phase = phase + dfreq * n_samples / 2.0 + rate * n_samples * n_samples / 6.0;
       mean_tau = tau + (true_code - nco_code) * n_samples / 2.0;
       amp = amplitude * int_len;
       if (dfreq * n_samples != 0.0) begin
@@ -956,9 +1048,19 @@ module tb_loop;
       a.pl_i = $rtoi(l_amp * $cos(2.0 * PI * mean_phase));
       a.pl_q = $rtoi(l_amp * $sin(2.0 * PI * mean_phase));
       send(make_dump(a));
-      phase += dfreq * n_samples;
+      phase += dfreq * n_samples + rate * n_samples * n_samples / 2.0;
+      unwrapped += dfreq * n_samples + rate * n_samples * n_samples / 2.0;
       phase -= $floor(phase + 0.5);
       tau += (true_code - nco_code) * n_samples;
+      if (n >= dumps - dumps / 4) plant_tau_mean += mean_tau / real'(dumps / 4);
+      true_freq += rate * n_samples;
+      true_code += rate * n_samples * code_hz / carrier_hz;
+      if ((plant_step_at >= 0) && (n >= plant_step_at)) begin
+        real excursion;
+        excursion = unwrapped - step_phase;
+        if (excursion < 0.0) excursion = -excursion;
+        if (excursion > plant_phase_peak) plant_phase_peak = excursion;
+      end
       epoch += 32'(int_len);
       wait_commits(base + n + 1, 1000);
       if (commits.size() != base + n + 1) begin
@@ -966,7 +1068,18 @@ module tb_loop;
         break;
       end
       pending.push_back(commits[base+n].commit);
+      if (plant_watch) begin
+        logic [31:0] status;
+        wait_idle(4);
+        read(slot, 0, status);
+        if (status[2]) plant_lost++;
+        if ((plant_step_at >= 0) && (n >= plant_step_at)) begin
+          unlocked = status[0] ? 0 : unlocked + int_len;
+          if (unlocked > plant_unlocked_ms) plant_unlocked_ms = unlocked;
+        end
+      end
     end
+    plant_slip = unwrapped - step_phase;
     phase_error = phase - $floor(2.0 * phase + 0.5) / 2.0;  // Costas ambiguity
     freq_error  = (true_freq - nco_freq) * samples_per_ms * 1000.0;
     code_error  = tau;
@@ -1033,6 +1146,232 @@ module tb_loop;
            ));
     end
     $display("clone: target starts from the source's integrators plus the offset");
+  endtask
+
+  // TEST: CLONE ONTO 1 MS TARGETS
+  // Two events back to back behind a dump in progress, each target's first dump right after.
+  // The source (slot 45) ran at 5 ms with the F and A that the filter test computed. A is per
+  // ms, so each 1 ms dump of a target moves F by A once. The first target's third dump is the
+  // first with its carrier step applied, and phase lock must follow from it alone.
+  task automatic test_clone_rate();
+    dump_args_t a;
+    dump_args_t other;
+    int base;
+    longint expected;
+    logic [31:0] status;
+    int locked_after[3];
+    real phi;
+    base = commits.size();
+    other = default_args(36, 7);
+    fork
+      send(make_dump(other));
+      begin
+        repeat (20) @(negedge clk);
+        clone.valid = 1'b1;
+        clone.source = 45;
+        clone.target = 46;
+        clone.generation = 5;
+        clone.freq_offset = 500;
+        @(negedge clk);
+        clone.target = 47;
+        clone.generation = 3;
+        clone.freq_offset = -300;
+        @(negedge clk);
+        clone = '0;
+      end
+    join
+    a = default_args(46, 5);
+    a.profile = 0;
+    a.epoch = 32'd7000;
+    a.carr_rate = 32'd99;
+    phi = 2.0 * PI * 80.0 / 360.0;
+    for (int n = 0; n < 3; n++) begin
+      a.first = (n == 0);
+      a.pp_i = (n < 2) ? $rtoi(20000.0 * $cos(phi)) : 20000;
+      a.pp_q = (n < 2) ? $rtoi(20000.0 * $sin(phi)) : 0;
+      send(make_dump(a));
+      if (n == 0) begin
+        dump_args_t b;
+        b = default_args(47, 3);
+        b.epoch = 32'd7000;
+        b.carr_rate = 32'd77;
+        send(make_dump(b));
+      end
+      a.epoch += 1;
+      wait_commits(base + 3 + n, 1000);
+      wait_idle(4);
+      read(46, 0, status);
+      locked_after[n] = status[0];
+    end
+    if (commits.size() != base + 5) begin
+      fail($sformatf("clone onto 1 ms: %0d commits for 5 dumps", commits.size() - base));
+      for (int k = base; k < commits.size(); k++) $display("  commit slot %0d", commits[k].commit.slot);
+      return;
+    end
+    expected = (filter_freq + (longint'(500) <<< 16)) >>> 16;
+    if (commits[base+1].commit.slot != 46 || commits[base+1].commit.rate_a.carr_rate != 32'(expected))
+      fail($sformatf("first target's first rate %0d, expected %0d",
+                     commits[base+1].commit.rate_a.carr_rate, expected));
+    expected = (filter_freq - (longint'(300) <<< 16)) >>> 16;
+    if (commits[base+2].commit.slot != 47 || commits[base+2].commit.rate_a.carr_rate != 32'(expected))
+      fail($sformatf("second target's first rate %0d, expected %0d",
+                     commits[base+2].commit.rate_a.carr_rate, expected));
+    // PRIME dump: the PLL and FLL hold, and F adds A once for the 1 ms that passed
+    expected = (filter_freq + (longint'(500) <<< 16) + filter_accel) >>> 16;
+    if (commits[base+3].commit.rate_a.carr_rate != 32'(expected))
+      fail($sformatf("PRIME rate %0d, expected %0d (F plus A once)",
+                     commits[base+3].commit.rate_a.carr_rate, expected));
+    if (locked_after[1]) fail("phase lock at 80 degrees on the PRIME dump");
+    if (!locked_after[2]) fail("no phase lock on the first TRACK dump after the step");
+    $display("clone onto 1 ms: both events served, F moves by A per ms (A %0d), phase lock on the third dump",
+             filter_accel);
+  endtask
+
+  // TEST: AIDING AT K = +7
+  // A clone with a large offset makes the first commit's aiding term large enough to tell
+  // the ratio of channel +7 from its neighbours.
+  task automatic test_aid_edge();
+    dump_args_t a;
+    int base;
+    longint rate;
+    longint aid;
+    longint code;
+    longint phase;
+    rate_commit_t c;
+    base = commits.size();
+    @(negedge clk);
+    clone.valid = 1'b1;
+    clone.source = 42;
+    clone.target = 39;
+    clone.generation = 7;
+    clone.freq_offset = 100000;
+    @(negedge clk);
+    clone = '0;
+    a = default_args(39, 7);
+    a.band = BAND_GLO;
+    a.fdma = 7;
+    a.next_len = 2;
+    a.carr_rate = 32'd12345;
+    a.code_rate = 32'd200000000;
+    send(make_dump(a));
+    wait_commits(base + 1, 500);
+    if (commits.size() != base + 1) begin
+      fail("no commit from the GLONASS clone target");
+      return;
+    end
+    rate = (filter_freq_glo >>> 17) + 100000;
+    aid = aid_ratio(BAND_GLO, 7);
+    code = (longint'(a.code_rate) <<< 16) + ((aid * (rate - 12345)) >>> 24);
+    phase = (code & 65535) * 40000;
+    c = commits[base].commit;
+    if (c.rate_a.carr_rate != 32'(rate)) fail($sformatf("k = +7 carrier rate %0d, expected %0d", c.rate_a.carr_rate, rate));
+    if (c.rate_a.code_rate != 32'(code >>> 16))
+      fail($sformatf("k = +7 code rate %0d, expected %0d", c.rate_a.code_rate, code >>> 16));
+    if (c.rate_b.code_step != 16'(phase >>> 33))
+      fail($sformatf("k = +7 code step %0d, expected %0d", c.rate_b.code_step, phase >>> 33));
+    $display("aiding at k = +7: ratio %0d, code rate %0d", aid, code >>> 16);
+  endtask
+
+  // TEST: SHORT DUMP
+  // A mode update closes a 5 ms integration after 2 ms. The short dump commits nothing, and
+  // the loss timer and C/N0 use 2 ms.
+  task automatic test_short();
+    dump_args_t a;
+    int base;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    dump_t d;
+    a = default_args(31, 7);
+    a.profile = 4;
+    a.int_len = 5;
+    a.next_len = 5;
+    a.epoch = 32'd3000;
+    a.pp_i = 3000;
+    base = commits.size();
+    for (int n = 0; n < 8; n++) begin
+      longint pi_new;
+      longint pq_new;
+      a.first = (n == 0);
+      a.pp_q = (n % 2) ? 300 : -300;
+      pi_new = longint'(a.pp_i) * a.pp_i;
+      pq_new = longint'(a.pp_q) * a.pp_q;
+      ref_average(pi_new, pq_new, n < 2);
+      send(make_dump(a));
+      a.epoch += 5;
+      wait_commits(base + n + 1, 500);
+    end
+    a.epoch -= 3;
+    a.next_len = 1;
+    a.pp_q = 500;
+    ref_average(longint'(a.pp_i) * a.pp_i, longint'(a.pp_q) * a.pp_q, 1'b0);
+    d = make_dump(a);
+    d.flags.short_int = 1'b1;
+    send(d);
+    wait_idle(300);
+    if (commits.size() != base + 8) fail($sformatf("%0d commits for 8 dumps and a short one", commits.size() - base));
+    read(31, 0, status);
+    if (status[31:16] != 16'(7 * 5 + 2))
+      fail($sformatf("loss timer %0d after the short dump, expected %0d", status[31:16], 7 * 5 + 2));
+    read(31, 1, rdata);
+    if (rdata != 32'(ref_cn0(2)))
+      fail($sformatf("C/N0 %0d after the short dump, reference for 2 ms %0d", rdata, ref_cn0(2)));
+    a.int_len = 1;
+    a.epoch += 1;
+    send(make_dump(a));
+    wait_commits(base + 9, 500);
+    if (commits.size() != base + 9) fail("no commit after the short dump");
+    else if (commits[base+8].commit.rate_b.target != a.epoch + 1) fail("target after the short dump");
+    read(31, 0, status);
+    if (status[31:16] != 16'(7 * 5 + 3)) fail("loss timer after the dump that followed");
+    $display("short dump: no commit, timer and C/N0 over the 2 ms that passed");
+  endtask
+
+  // TEST: NOISELESS CODE BIAS
+  // The code rate lies 0.9 of the NCO's quantum above a representable value. The DLL's
+  // integrator and the carried fraction must bring the code error well below the 2 ns of the
+  // transmission time target.
+  task automatic test_code_bias();
+    real phase_error;
+    real freq_error;
+    real code_error;
+    real chip_ns;
+    plant_code_frac = 0.9;
+    run_plant(32, BAND_GLO, -7, 1, 5, 0.0, 0.0, 3000, 4000.0, phase_error, freq_error, code_error);
+    chip_ns = 1.0e3 / 0.511;
+    $display("code bias GLONASS 5 ms: mean code error over the last 3.75 s %0.3f ns", plant_tau_mean * chip_ns);
+    if ((plant_tau_mean * chip_ns > 0.5) || (plant_tau_mean * chip_ns < -0.5))
+      fail("GLONASS code bias above 0.5 ns");
+    run_plant(33, BAND_GPS, 0, 0, 1, 0.0, 0.0, 3000, 20000.0, phase_error, freq_error, code_error);
+    chip_ns = 1.0e3 / 1.023;
+    $display("code bias GPS 1 ms: mean code error over the last 750 ms %0.3f ns", plant_tau_mean * chip_ns);
+    if ((plant_tau_mean * chip_ns > 0.5) || (plant_tau_mean * chip_ns < -0.5))
+      fail("GPS code bias above 0.5 ns");
+    plant_code_frac = -1.0;
+  endtask
+
+  // TEST: 10 G STEP
+  // Noiseless, dynamic profile with its worked loss time of 500 ms. The lost flag must stay
+  // clear and the carrier must not slip.
+  task automatic test_step();
+    real phase_error;
+    real freq_error;
+    real code_error;
+    plant_watch = 1'b1;
+    plant_step_at = 100;
+    for (int sys = 0; sys < 2; sys++) begin
+      band_e band;
+      band = sys ? BAND_GLO : BAND_GPS;
+      plant_accel = 98.0665 * (sys ? (1602.0e6 + 0.5625e6 * 2) : 1575.42e6) / 299792458.0;
+      run_plant(34 + sys, band, 2, 3, 5, 0.0, 0.0, 260, 4000.0, phase_error, freq_error,
+                code_error);
+      $display("10 g step %s: peak carrier error %0.3f cycle, longest without phase lock %0d ms, slip %0.3f cycle, lost %0d",
+               band.name(), plant_phase_peak, plant_unlocked_ms, plant_slip, plant_lost);
+      if (plant_lost != 0) fail("lock lost across the 10 g step");
+      if ((plant_slip > 0.1) || (plant_slip < -0.1)) fail("carrier slip across the 10 g step");
+    end
+    plant_watch = 1'b0;
+    plant_step_at = -1;
+    plant_accel = 0.0;
   endtask
 
   // TEST: OVERFLOW
@@ -1120,10 +1459,16 @@ module tb_loop;
     test_refused();
     test_budget();
     test_split_bit();
-    test_filter();
+    test_filter(45, BAND_GPS, 0, 5);
+    test_filter(42, BAND_GLO, 7, 20);
     test_lock();
     test_pull_in();
     test_clone();
+    test_clone_rate();
+    test_aid_edge();
+    test_short();
+    test_code_bias();
+    test_step();
     test_overflow();
     test_reset_in_traffic();
     if (errors == 0) $display("TEST PASSED: unit_loop");
