@@ -268,9 +268,11 @@ module lmk_rec_formal
   end
 
   // SOURCE WAIT
-  // With five sources served one record every two cycles, a source's ready follows its valid
-  // by at most nine cycles, whatever the others offer and however full the FIFO is.
-  localparam int unsigned WaitMax = 9;
+  // Records are taken one every two cycles, and the dump bus gets every other record at least.
+  // A dump's ready follows its valid by at most five cycles, and any other source's by at most
+  // thirteen, whatever the others offer and however full the FIFO is.
+  localparam int unsigned DumpWaitMax = 5;
+  localparam int unsigned WaitMax = 13;
 
   logic [3:0][3:0] wait_q;
   logic [3:0]      offer;
@@ -292,7 +294,7 @@ module lmk_rec_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int source = 0; source < 4; source++) begin
-        assert (wait_q[source] <= 4'(WaitMax));
+        assert (wait_q[source] <= 4'((source == 0) ? DumpWaitMax : WaitMax));
       end
     end
   end

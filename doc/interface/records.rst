@@ -304,11 +304,14 @@ slot is 0xFF, flag bit 13 is the band, sample_time is bits 47 to 0 of the snapsh
 Intake and FIFO
 ---------------
 
-The intake takes records from five sources in this rotation order: the dump bus, the timebase, bit synchronization, the search and the error latch.
-Each of the first four is a valid and ready handshake in which valid is held until ready, and the sources are served in rotation, skipping any with nothing to offer.
+The intake takes records from five sources: the dump bus, the timebase, bit synchronization, the search and the error latch.
+Each of the first four is a valid and ready handshake in which valid is held until ready.
+The dump bus is served first whenever the record taken before was from another source, so dumps get at least every other record.
+The other four are served in rotation in the order above, skipping any with nothing to offer, and a record from the dump bus does not move the rotation.
 A stored record takes two cycles of the FIFO write port (256 bits a cycle), so the intake stores at most one record every two cycles, 32 in a 64-cycle phase. A record that is dropped takes one cycle.
 In the worst case a phase brings 12 dumps and 12 measurement records, which take 48 cycles and leave 16 cycles for event, TIC, symbol, search and error records.
-A source waits for at most the four others, one record each, so its ready follows the rise of its valid by at most nine cycles.
+The dump bus therefore sees its ready at most five cycles after its valid rises, so the twelve dumps of a phase are taken within 48 cycles and no engine holds a dump into its next block.
+Any other source waits for at most three others and the dumps between them, so its ready follows its valid by at most thirteen cycles.
 
 The error latch keeps a pending count for each of the eight error codes.
 A pulse on ``error_i[k]`` adds one to the count of code k + 1, in the same cycle as the count of that code is taken, if it is.

@@ -113,7 +113,8 @@ module lmk_rec_intake
   // SOURCE ROTATION
   logic [NUM_SOURCE-1:0] request;
   logic [NUM_SOURCE-1:0] grant;
-  logic [  SOURCE_W-1:0] source_turn_q;
+  logic [  SOURCE_W-1:0] source_turn_q;  // next of the other sources
+  logic                  dump_turn_q;    // the dump bus goes first
   logic [  SOURCE_W-1:0] source_pick;
   logic                  source_any;
   logic                  accept;
@@ -129,14 +130,20 @@ module lmk_rec_intake
   assign request[SOURCE_ACQ]   = acq_valid_i;
   assign request[SOURCE_ERROR] = error_any;
 
+  // Dumps take every other record at least, so twelve dumps of a phase clear in 48 cycles and
+  // no engine holds a dump into its next block. The other sources rotate among themselves.
   always_comb begin
     source_any  = 1'b0;
     source_pick = source_turn_q;
-    for (int unsigned offset = 0; offset < NUM_SOURCE; offset++) begin
+    if (dump_turn_q && request[SOURCE_DUMP]) begin
+      source_any  = 1'b1;
+      source_pick = SOURCE_W'(SOURCE_DUMP);
+    end
+    for (int unsigned offset = 0; offset < NUM_SOURCE - 1; offset++) begin
       int unsigned index;
       index = int'(source_turn_q) + offset;
       if (index >= NUM_SOURCE) begin
-        index = index - NUM_SOURCE;
+        index = index - (NUM_SOURCE - 1);
       end
       // Check the index before the read so that synthesis sees it bounded
       if (index < NUM_SOURCE) begin
@@ -145,6 +152,10 @@ module lmk_rec_intake
           source_pick = SOURCE_W'(index);
         end
       end
+    end
+    if (!source_any && request[SOURCE_DUMP]) begin
+      source_any  = 1'b1;
+      source_pick = SOURCE_W'(SOURCE_DUMP);
     end
   end
 
@@ -238,7 +249,8 @@ module lmk_rec_intake
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      source_turn_q <= '0;
+      source_turn_q <= SOURCE_W'(SOURCE_DUMP + 1);
+      dump_turn_q <= 1'b1;
       sequence_q <= '0;
       row0_q <= 1'b0;
       row1_q <= 1'b0;
@@ -246,7 +258,11 @@ module lmk_rec_intake
       write_row_q <= '0;
     end else begin
       if (accept) begin
-        source_turn_q <= (int'(source_pick) == NUM_SOURCE - 1) ? '0 : source_pick + 1'b1;
+        dump_turn_q <= int'(source_pick) != SOURCE_DUMP;
+        if (int'(source_pick) != SOURCE_DUMP) begin
+          source_turn_q <= (int'(source_pick) == NUM_SOURCE - 1) ? SOURCE_W'(SOURCE_DUMP + 1) :
+              source_pick + 1'b1;
+        end
         sequence_q <= sequence_q + 1'b1;
       end
       row0_q  <= store;
@@ -304,7 +320,8 @@ module lmk_rec_intake
   `LMK_ASSERT(a_fifo_no_underflow, !(free_i && (count_q == '0) && !store), clk_i, rst_ni)
   `LMK_ASSERT(a_rows_in_pairs, !(row0_q && row1_q), clk_i, rst_ni)
   `LMK_ASSERT(a_error_no_saturation, (error_i & saturated) == '0, clk_i, rst_ni)
-  `LMK_ASSERT(a_turn_range, int'(source_turn_q) < NUM_SOURCE, clk_i, rst_ni)
+  `LMK_ASSERT(a_turn_range, (int'(source_turn_q) < NUM_SOURCE) && (int'(source_turn_q) != SOURCE_DUMP),
+              clk_i, rst_ni)
   `LMK_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
   `LMK_ASSERT(a_image_layout, IMAGE_W == $bits(image_t), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_dump_handshake, dump_i.valid, dump_ready_o, dump_i, clk_i, rst_ni)
