@@ -1237,6 +1237,13 @@ Snapshot
      - REJECTED
      -
      - last start rejected
+   * -
+     -
+     -
+     - 3
+     - COMPLETE
+     -
+     - last capture ran to its full length, which a search needs
 
 A write that would leave SNAP_LENGTH above 65,536 answers SLVERR.
 SNAP_START_LO, SNAP_START_HI and SNAP_PHASE describe the last completed capture.

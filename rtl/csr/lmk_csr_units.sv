@@ -289,6 +289,7 @@ module lmk_csr_units
         ro_data[SNAP_STATUS_BUSY_LSB]     = snap_status_i.busy;
         ro_data[SNAP_STATUS_DONE_LSB]     = snap_status_i.done;
         ro_data[SNAP_STATUS_REJECTED_LSB] = snap_status_i.rejected;
+        ro_data[SNAP_STATUS_COMPLETE_LSB] = snap_status_i.complete;
       end
       ADDR_ACQ_STATUS: begin
         ro_data[ACQ_STATUS_BUSY_LSB]     = acq_status_i.busy;
@@ -407,7 +408,7 @@ module lmk_csr_units
   localparam int unsigned ProfileBits = 2 + 1 + 1 + 3 * 32 + 2 * 32 + 32 + 16 + 16;
   localparam int unsigned BsyncBits = 1 + LEN_W + PROFILE_W + 4 * 16 + 5;
   localparam int unsigned SnapBits = 1 + ANT_W + 1 + FDMA_W + SNAP_LENGTH_VALUE_W + 1;
-  localparam int unsigned SnapStatusBits = 3 + TIME_W + 32;
+  localparam int unsigned SnapStatusBits = 4 + TIME_W + 32;
   localparam int unsigned AcqBits = 1 + PRN_W + 1 + 8 + 8 + 16 + 8 + 32 + 4 + 8;
   localparam int unsigned AcqStatusBits = 3 + ACQ_PEAKS * (32 + 16 + 8) + 2 * 32;
   localparam int unsigned CloneStatusBits = 4;

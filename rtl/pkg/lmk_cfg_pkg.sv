@@ -204,6 +204,7 @@ package lmk_cfg_pkg;
     logic               busy;
     logic               done;
     logic               rejected;
+    logic               complete;     // the last capture ran to its full length
     logic [TIME_W-1:0]  start_sample; // input sample of the first captured sample
     logic [31:0]        phase;        // resampler phase at that sample
   } snap_status_t;

@@ -423,6 +423,8 @@ package lmk_reg_pkg;
   localparam int unsigned SNAP_STATUS_DONE_W = 1;
   localparam int unsigned SNAP_STATUS_REJECTED_LSB = 2;
   localparam int unsigned SNAP_STATUS_REJECTED_W = 1;
+  localparam int unsigned SNAP_STATUS_COMPLETE_LSB = 3;
+  localparam int unsigned SNAP_STATUS_COMPLETE_W = 1;
 
   // SEARCH AND RESULTS
   localparam reg_addr_t ADDR_ACQ_CTRL = 16'h0A00;
