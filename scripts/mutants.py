@@ -14,7 +14,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join("dv", "mutants", "table.csv")
 WAIVERS = os.path.join("dv", "mutants", "waivers.csv")
-UNITS = ["dfe", "sched", "corr", "cgen", "tbase", "rec", "csr"]
+UNITS = ["dfe", "sched", "corr", "cgen", "tbase", "rec", "csr", "loop", "bsync", "snap", "acq"]
 TOTAL = 30
 MINIMUM_SHARE = 2
 SEED = "limerick-mutants-1"
@@ -324,10 +324,17 @@ TEST_BY_FILE = {
 }
 
 
+# The snapshot and the search share one design testbench.
+TEST_BY_UNIT = {
+    "snap": "unit_acq_design",
+    "acq": "unit_acq_design",
+}
+
+
 def catching_test(unit, kind, path):
     if unit == "cgen" and kind == "datapath":
         return "py_codes"
-    return TEST_BY_FILE.get(os.path.basename(path), f"unit_{unit}")
+    return TEST_BY_FILE.get(os.path.basename(path), TEST_BY_UNIT.get(unit, f"unit_{unit}"))
 
 
 def draw(args):
