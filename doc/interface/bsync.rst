@@ -81,8 +81,14 @@ Bit-edge search
 
 The search works on the histogram, 20 counters h[0] to h[19], one per ms-in-bit position, 16 bits each and saturating at 65,535.
 A used DUMP is a 1 ms piece when L is 1 and its invalid flag is clear.
-When a contiguous 1 ms piece follows a 1 ms piece and the signs of their P differ (sign is bit 31), we count an edge at position p = (m - 1) mod 20, the ms-in-bit of the epoch between the two pieces.
+Its position p = (m - 1) mod 20 is the ms-in-bit of the epoch it integrates.
+When a contiguous 1 ms piece follows a 1 ms piece and their signs differ, we count an edge at the position p of the later piece.
 A sign change is counted only until the bit edge is declared.
+
+The sign of a piece is bit 31 of P, inverted when the engine negated the piece for the meander wipe, so that the search sees the signal as it was sent.
+The engine negated the piece when the slot is GLONASS, the wipe of the piece's integration was set and p is 10 or more.
+The wipe of the integration is ``setting.wipe`` of the previous used dump, or the dump's own ``setting.wipe`` when its first flag is set.
+We undo the wipe because a slot can start with it set, as the clone of a synchronized GLONASS slot does. The engine has then removed the meander, and a search on the signs as dumped would take a bit edge for the meander edge and place the bit edge at mid-bit.
 
 GPS
   h[p] is incremented. The unit keeps the best position b, its count B and the second count S, and updates them after each increment of h[p] to the value v:
@@ -108,6 +114,10 @@ Once the bit edge is declared the histogram stops, the slot is synchronized, and
 With the declaring dump's epoch e and ms-in-bit m and the edge position b, the unit keeps the bit-edge residue r = (e mod 20 + b - m) mod 20, the epoch count modulo 20 of every bit edge.
 Everything after sync works from epoch counts and r, so a later ms-in-bit alignment of the slot does not move the unit's bit grid.
 
+The epoch count wraps from 2^32 - 1 to 0, and 2^32 is 16 modulo 20, so the residue of the bit edges moves by 4 at the wrap.
+A used DUMP of a synchronized slot whose epoch count is below that of the previous used dump (unsigned comparison) is taken to follow a wrap, and r becomes (r + 4) mod 20 before the dump is used.
+The epochs between two used dumps of a slot are far fewer than 2^31, so every wrap is seen exactly once.
+
 Mode commit
 -----------
 
@@ -122,7 +132,7 @@ The commit carries the slot, the dump's generation, and these mode fields:
    * - Field
      - Value
    * - target
-     - e + d, with d = (r - e mod 20) mod 20, plus 20 when d is below 2, so the target is a bit edge 2 to 21 epochs after the dump
+     - e + d modulo 2^32, with d = (r - e mod 20) mod 20, plus 20 when d is below 2, so the target is a bit edge 2 to 21 epochs after the dump
    * - int_len
      - ``cfg_i.int_len``, or 20 when that is outside 1 to 20
    * - profile
@@ -139,6 +149,7 @@ The commit carries the slot, the dump's generation, and these mode fields:
      - 0
 
 The commit state becomes ISSUED when the commit is issued, and DONE or REFUSED with the response.
+A response changes the commit state only while it is ISSUED, so a slot that restarted after its commit was issued keeps the state of its new generation.
 A refused commit is not retried. The scheduler has already flagged it and sent error code 8.
 A late update is dropped by the engine, which flags it and raises the tracking interrupt. The unit does not see it and does not retry. The slot then keeps its search mode until the host arms it again.
 Because the target is at least two epochs ahead and the unit's latency is a few cycles, a commit is late only when the scheduler leaves it waiting for over a millisecond.
@@ -195,7 +206,13 @@ Records
 
 Good symbols are collected in a batch of at most 32 per slot and sent as one SYMBOLS record.
 The batch is sent when it reaches 32 symbols, on a break, or on a STATUS dump, and is not sent when it is empty.
-A record that finds the unit's four-entry output queue full is dropped.
+
+A sent record waits in a queue of 64 records until the record unit takes it, and the queue offers at most one record every other cycle.
+No record is dropped, because the queue holds the worst case.
+Each record of a slot after its first needs a good bit that began after the one before was sent, so two records of a slot are at least 20 ms apart and the 48 slots send at most 48 records in any 20 ms.
+The queue can therefore fill only if the record unit takes no symbol record for 20 ms, and its rotation of sources never allows that.
+An assertion checks that a record never finds the queue full.
+A record in the queue is no longer part of its slot's state. It is sent even when the slot restarts, and carries the generation it was formed with.
 
 .. list-table::
    :header-rows: 1
@@ -256,3 +273,4 @@ Reset and memory
 
 The per-slot state sits in a RAM that the unit clears after reset, one slot a cycle. ``init_done_o`` rises when all 48 are cleared, and dumps wait in the queue until then.
 The histogram sits in a second RAM, five words per slot, and the first 24 symbols of a batch in a third. Neither is cleared, because a per-slot mask tells which histogram words are written since the restart and only words of the open batch are read.
+The record queue is a fourth RAM of 64 records with a registered head, and only its pointers are reset.

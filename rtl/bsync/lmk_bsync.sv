@@ -92,6 +92,8 @@ module lmk_bsync
   always_comb begin
     push_entry = cap_q;
     push_entry.residue = mod20_finish(cap_digits_q, cap_q.epoch[1:0]);
+    // 2^32 is 0 mod 4 and 1 mod 5
+    push_entry.residue_wrap = mod20_finish(cap_digits_q + 1'b1, cap_q.epoch[1:0]);
     push_entry.start_epoch = cap_q.epoch - EPOCH_W'(cap_q.int_len);
     push_entry.position = sub20(cap_q.ms_in_bit, MS_W'(1));
     {push_entry.lane, push_entry.hist_word} = bin_place(push_entry.position);
@@ -287,6 +289,11 @@ module lmk_bsync
   logic [BIN_W-1:0] value_q;  // that bin, or with its partner for GLONASS
   logic above_q;  // the bin is above its partner
   logic [MS_W-1:0] end_pos0;
+  logic [MS_W-1:0] end_wrap0;
+  logic [MS_W-1:0] start_pos0;
+  logic [MS_W-1:0] start_wrap0;
+  logic wrap0;
+  logic wrap_q;  // the epoch count wrapped since the slot's last used dump
   logic [MS_W-1:0] end_pos_q;
   logic [MS_W-1:0] start_pos_q;
   band_e band0;
@@ -307,8 +314,17 @@ module lmk_bsync
   assign read_state = state_t'(state_rdata[STATE_W-1:0]);
   assign restart0 = t1_q.valid && !t1_q.is_reg && !t1_q.entry.status && t1_q.entry.first;
 
-  // Position of the dump in the bit grid
+  // Position of the dump in the bit grid, both for a plain and a wrapped epoch count
   assign end_pos0 = sub20(t1_q.entry.residue, read_state.edge_residue);
+  assign end_wrap0 = sub20(t1_q.entry.residue_wrap, read_state.edge_residue);
+  assign start_pos0 = (t1_q.entry.int_len == LEN_W'(MS_IN_BIT)) ? end_pos0 : sub20(
+      end_pos0, MS_W'(t1_q.entry.int_len)
+  );
+  assign start_wrap0 = (t1_q.entry.int_len == LEN_W'(MS_IN_BIT)) ? end_wrap0 : sub20(
+      end_wrap0, MS_W'(t1_q.entry.int_len)
+  );
+  assign wrap0 = !restart0 && (read_state.stage == STAGE_SYNC) &&
+                 (t1_q.entry.epoch < read_state.last_epoch);
 
   // The bin update is formed here, so step 1 starts from the new counts.
   assign band0 = restart0 ? t1_q.entry.band : read_state.band;
@@ -336,10 +352,9 @@ module lmk_bsync
     other_q <= count_other;
     value_q <= (band0 == BAND_GLO) ? pair_sum : count_next;
     above_q <= count_next > count_other;
-    end_pos_q <= end_pos0;
-    start_pos_q <= (t1_q.entry.int_len == LEN_W'(MS_IN_BIT)) ? end_pos0 : sub20(
-        end_pos0, MS_W'(t1_q.entry.int_len)
-    );
+    wrap_q <= wrap0;
+    end_pos_q <= wrap0 ? end_wrap0 : end_pos0;
+    start_pos_q <= wrap0 ? start_wrap0 : start_pos0;
     batch_q <= batch_rdata;
     read_commit_q <= read_commit;
     match_q <= (read_state.stage != STAGE_NONE) && (read_state.generation == t1_q.entry.generation);
@@ -402,6 +417,9 @@ module lmk_bsync
 
   always_comb begin
     step1 = searched;
+    if (use1 && wrap_q) begin
+      step1.edge_residue = add20(base.edge_residue, MS_W'(WRAP_STEP));
+    end
     step1.good = cut.good;
     step1.sum_first = cut.sum_first;
     step1.sum_last = cut.sum_last;
@@ -495,7 +513,7 @@ module lmk_bsync
   logic        [             1:0]                   batch_index3;
   logic        [BATCH_WORD_W-1:0]                   batch_word3;
   logic                                             rec_valid3;
-  rec_t                                             rec3;
+  record_t                                          rec3;
   logic        [        MS_W-1:0]                   lead_ahead;
   logic        [          MS_W:0]                   lead_epochs;
   logic        [       LEN_W-1:0]                   track_len;
@@ -572,7 +590,7 @@ module lmk_bsync
   logic      [             1:0] s4_batch_index_q;
   logic      [BATCH_WORD_W-1:0] s4_batch_q;
   logic                         s4_rec_valid_q;
-  rec_t                         s4_rec_q;
+  record_t                      s4_rec_q;
   ctx_mode_t                    s4_mode_q;
   logic      [            31:0] s4_reg_data_q;
 
@@ -640,24 +658,47 @@ module lmk_bsync
   );
 
   // RECORDS
-  logic rec_full;
-  logic rec_empty;
+  record_t rec_head;
+  logic    rec_full;
+  logic    rec_empty;
 
   lmk_bsync_fifo #(
-      .DEPTH(REC_QUEUE_DEPTH),
-      .T    (rec_t)
+      .DEPTH (REC_QUEUE_DEPTH),
+      .T     (record_t),
+      .IN_RAM(1'b1)
   ) u_records (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (s4_rec_valid_q && !rec_full),
+      .push_i (s4_rec_valid_q),
       .data_i (s4_rec_q),
       .full_o (rec_full),
       .pop_i  (rec_valid_o && rec_ready_i),
-      .data_o (rec_o),
+      .data_o (rec_head),
       .empty_o(rec_empty)
   );
 
   assign rec_valid_o = !rec_empty;
+
+  always_comb begin
+    rec_o = '0;
+    rec_o.kind = REC_SYMBOLS;
+    rec_o.slot = 8'(rec_head.slot);
+    rec_o.flags[DUMP_F_GEN_LO+:GEN_W] = rec_head.generation;
+    rec_o.flags[DUMP_F_BAND] = rec_head.band == BAND_GLO;
+    rec_o.sample_time = rec_head.sample_time;
+    rec_o.aux = 16'(rec_head.count);
+    rec_o.payload[31:0] = rec_head.epoch;
+    rec_o.payload[63:32] = {
+      11'd0,
+      rec_head.mark_index,
+      5'd0,
+      rec_head.inverted,
+      rec_head.mark,
+      rec_head.band == BAND_GLO,
+      (rec_head.band == BAND_GLO) ? 8'(GLO_SYMBOL_MS) : 8'(GPS_SYMBOL_MS)
+    };
+    rec_o.payload[64+:BATCH_WORDS*BATCH_WORD_W] = rec_head.symbols;
+  end
 
   // EVENTS AND REGISTER RESPONSES
   logic sync_q;
@@ -678,6 +719,7 @@ module lmk_bsync
 
   // ASSERTIONS
   `LMK_ASSERT(a_queue_room, !(cap_valid_q && queue_full), clk_i, rst_ni)
+  `LMK_ASSERT(a_record_room, !(s4_rec_valid_q && rec_full), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_rec_hold, rec_valid_o, rec_ready_i, rec_o, clk_i, rst_ni)
   `LMK_ASSERT(a_no_dump_in_init, !(pop && !init_done_q), clk_i, rst_ni)
   `LMK_ASSERT(a_slot_range, !(t2_q.valid && !t2_q.is_reg) || t2_q.entry.slot < SLOT_W'(NUM_SLOT),

@@ -1,7 +1,6 @@
 // Forms the soft values of a bit, appends them to the slot's batch and forms its record.
 module lmk_bsync_batch
   import lmk_pkg::*;
-  import lmk_rec_pkg::*;
   import lmk_bsync_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
@@ -21,7 +20,7 @@ module lmk_bsync_batch
     output logic [1:0] batch_index_o,
     output logic [BATCH_WORD_W-1:0] batch_o,
     output logic rec_valid_o,
-    output rec_t rec_o
+    output record_t rec_o
 );
 
   logic                                        glo;
@@ -38,7 +37,6 @@ module lmk_bsync_batch
   logic   [     COUNT_W-1:0]                   sent;
   logic   [     COUNT_W-1:0]                   full_words;
   logic   [ BATCH_WORDS-1:0][BATCH_WORD_W-1:0] symbols;
-  logic   [            31:0]                   info;
 
   assign glo = state_i.band == BAND_GLO;
 
@@ -111,27 +109,17 @@ module lmk_bsync_batch
     symbols[BATCH_WORDS-1] = (full_words >= COUNT_W'(BATCH_RAMS)) ? batch.word : '0;
   end
 
-  assign info = {
-    11'd0,
-    batch.batch_mark_index,
-    5'd0,
-    batch.batch_inverted,
-    batch.batch_mark,
-    glo,
-    glo ? 8'(GLO_SYMBOL_MS) : 8'(GPS_SYMBOL_MS)
-  };
-
   always_comb begin
-    rec_o = '0;
-    rec_o.kind = REC_SYMBOLS;
-    rec_o.slot = 8'(entry_i.slot);
-    rec_o.flags[DUMP_F_GEN_LO+:GEN_W] = state_i.generation;
-    rec_o.flags[DUMP_F_BAND] = glo;
+    rec_o.symbols = symbols;
     rec_o.sample_time = batch.batch_time;
-    rec_o.aux = 16'(sent);
-    rec_o.payload[31:0] = batch.batch_epoch;
-    rec_o.payload[63:32] = info;
-    rec_o.payload[64+:BATCH_WORDS*BATCH_WORD_W] = symbols;
+    rec_o.epoch = batch.batch_epoch;
+    rec_o.count = sent;
+    rec_o.mark = batch.batch_mark;
+    rec_o.inverted = batch.batch_inverted;
+    rec_o.mark_index = batch.batch_mark_index;
+    rec_o.band = state_i.band;
+    rec_o.generation = state_i.generation;
+    rec_o.slot = entry_i.slot;
   end
 
   assign rec_valid_o = emit;

@@ -39,8 +39,9 @@ package lmk_bsync_pkg;
 
   // QUEUES AND COMMITS
   localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned REC_QUEUE_DEPTH = 4;
+  localparam int unsigned REC_QUEUE_DEPTH = 64;  // one record of every slot, with room to spare
   localparam int unsigned MIN_LEAD = 2;  // epochs between a dump and its commit target
+  localparam int unsigned WRAP_STEP = 4;  // 2^32 is 16 mod 20, so a wrap moves the grid by 4
   localparam int unsigned GLO_PARTIAL = 10;
   localparam int unsigned REG_WORDS = 4;
 
@@ -72,6 +73,7 @@ package lmk_bsync_pkg;
     logic [EPOCH_W-1:0]       epoch;
     logic [EPOCH_W-1:0]       start_epoch;     // epoch - int_len, where the integration began
     logic [MS_W-1:0]          residue;         // epoch mod 20
+    logic [MS_W-1:0]          residue_wrap;    // (epoch + 2^32) mod 20
     logic [MS_W-1:0]          position;        // ms-in-bit of the epoch before
     logic [1:0]               lane;            // histogram lane and word of that position
     logic [2:0]               hist_word;
@@ -132,6 +134,20 @@ package lmk_bsync_pkg;
   localparam int unsigned STATE_W = $bits(state_t);
   localparam int unsigned LANE_W = 64;
   localparam int unsigned LANES = (STATE_W + LANE_W - 1) / LANE_W;
+
+  // A finished batch waiting in the record queue
+  typedef struct packed {
+    logic [BATCH_WORDS-1:0][BATCH_WORD_W-1:0] symbols;
+    logic [SAMPLE_TIME_W-1:0]                 sample_time;
+    logic [EPOCH_W-1:0]                       epoch;
+    logic [COUNT_W-1:0]                       count;
+    logic                                     mark;
+    logic                                     inverted;
+    logic [4:0]                               mark_index;
+    band_e                                    band;
+    logic [GEN_W-1:0]                         generation;
+    logic [SLOT_W-1:0]                        slot;
+  } record_t;
 
   // A good bit at its end, handed from the piece step to the symbol step
   typedef struct packed {

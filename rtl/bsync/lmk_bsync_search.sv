@@ -26,6 +26,9 @@ module lmk_bsync_search
 
   logic                                piece;
   logic                                searching;
+  logic                                piece_wipe;  // wipe of the piece's integration
+  logic                                wiped;  // the engine negated the piece
+  logic                                sign;  // sign of the piece as sent
   logic                                change;
   logic [         MS_W-1:0]            position;
   logic [         MS_W-1:0]            folded;
@@ -67,10 +70,15 @@ module lmk_bsync_search
   assign margin = glo ? cfg_i.glo_margin : cfg_i.gps_margin;
 
   // SIGN CHANGE
+  // A slot can start with the wipe already on (a clone of a synchronized slot), so the wipe is
+  // undone first, or the meander edges would vanish from the histogram.
   assign piece = (entry_i.int_len == LEN_W'(1)) && !entry_i.invalid;
   assign searching = (state_i.stage == STAGE_SEARCH) || (state_i.stage == STAGE_MEANDER);
+  assign piece_wipe = entry_i.first ? entry_i.wipe : state_i.last_wipe;
+  assign wiped = glo && piece_wipe && (entry_i.position >= MS_W'(HALF_BIT));
+  assign sign = entry_i.prompt[SUM_W-1] ^ wiped;
   assign change = use_i && searching && piece && state_i.last_piece && contiguous_i &&
-                  (entry_i.prompt[SUM_W-1] != state_i.last_sign);
+                  (sign != state_i.last_sign);
 
   assign position = entry_i.position;
   assign lane = entry_i.lane;
@@ -162,7 +170,7 @@ module lmk_bsync_search
     end
     if (use_i) begin
       state_o.last_piece = piece;
-      state_o.last_sign  = entry_i.prompt[SUM_W-1];
+      state_o.last_sign  = sign;
     end
   end
 

@@ -194,6 +194,7 @@ package bsync_tb_pkg;
       bit use_it;
       bit contiguous;
       bit piece;
+      bit sign;
       int result = 0;
       if (d.status) begin
         if (valid && stage != 0 && d.generation == generation) begin
@@ -216,13 +217,16 @@ package bsync_tb_pkg;
 
       contiguous = last_valid && (d.epoch - d.int_len == last_epoch);
       piece = (d.int_len == 1) && !d.invalid;
+      // The sign as sent: a GLONASS piece in the second half of the bit was negated by the
+      // engine when the wipe of its integration was on.
+      sign = d.prompt < 0;
+      if (glo && (d.first ? d.wipe : last_wipe) && (d.ms_in_bit + 19) % 20 >= 10) sign = !sign;
 
       // symbols use the stage before this dump
       if (stage == 3) result += cut(d, contiguous, cfg);
 
       // search
-      if ((stage == 1 || stage == 2) && piece && last_piece && contiguous &&
-          ((d.prompt < 0) != last_sign)) begin
+      if ((stage == 1 || stage == 2) && piece && last_piece && contiguous && sign != last_sign) begin
         if (search(d, cfg)) begin
           result += 1;
           if (cfg.auto_align && d.mode_hw) commit = 1;
@@ -234,7 +238,7 @@ package bsync_tb_pkg;
       last_time  = d.sample_time;
       last_wipe  = d.wipe;
       last_piece = piece;
-      last_sign  = d.prompt < 0;
+      last_sign  = sign;
       return result;
     endfunction
 

@@ -9,6 +9,9 @@ module tb;
   localparam longint unsigned WATCHDOG_DEFAULT = 2_000_000;
   localparam int RUN_MS = 4600;
   localparam int TICK_CYCLES = 40;
+  localparam int BURST_FROM = 2700;  // earliest tick of the burst
+  localparam int HOLD_MS = 30;  // ticks after the burst without a record taken
+  localparam longint WRAP = 64'h1_0000_0000;
   localparam longint SAMPLES_PER_MS = 40000;
 
   logic clk;
@@ -58,21 +61,23 @@ module tb;
     bit active;
     bit glo;
     int generation;
-    int frame;         // ms-in-bit of epoch e is (e + frame) mod 20 before alignment
-    int bit_edge;      // epoch count mod 20 of every true bit edge
-    int amplitude;     // prompt per ms, its sign is the carrier phase ambiguity
-    int noise;         // prompt noise per ms, standard deviation
+    int frame;          // ms-in-bit of epoch e is (e + frame) mod 20 before alignment
+    int bit_edge;       // epoch count mod 20 of every true bit edge
+    int amplitude;      // prompt per ms, its sign is the carrier phase ambiguity
+    int noise;          // prompt noise per ms, standard deviation
     bit mode_hw;
     bit refuse;
-    int mark_flips;    // time-mark symbols sent inverted
-    int restart_ms;    // tick of a re-arm with the next generation, 0 = none
-    int status_ms;     // tick of a STATUS dump, 0 = none
-    int data_slot;     // slots with the same data slot send the same bits
-    int host_ms;       // tick of a host mode update at a bit edge, 0 = none
+    int mark_flips;     // time-mark symbols sent inverted
+    int restart_ms;     // tick of a re-arm with the next generation, 0 = none
+    bit start_wipe;     // armed with the wipe set, as a clone of a synchronized slot is
+    bit start_aligned;  // armed with ms-in-bit 0 at the bit edge
+    int status_ms;      // tick of a STATUS dump, 0 = none
+    int data_slot;      // slots with the same data slot send the same bits
+    int host_ms;        // tick of a host mode update at a bit edge, 0 = none
     int host_len;
     int host_partial;
     bit host_wipe;
-    int host_offset;   // target epochs after the bit edge
+    int host_offset;    // target epochs after the bit edge
   } slot_setup_t;
 
   typedef struct {
@@ -92,22 +97,28 @@ module tb;
     ctx_mode_t update;
   } engine_t;
 
-  slot_setup_t setup                                                                     [NUM_SLOT];
-  engine_t     engine                                                                    [NUM_SLOT];
-  slot_model   model                                                                     [NUM_SLOT];
-  tb_cfg_t     tcfg;
-  int          errors;
-  int          salt;  // changes the data bits with the seed
-  int          tick;
-  int          long_leads;  // commits whose target is 20 or more epochs after their dump
-  bit          pair_held;
-  int          release_tick;
-  int          sync_seen;
-  int          sync_expected;
-  int          commits                                                                   [NUM_SLOT];
-  int          symbol_checks;
-  int          records_seen;
-  tb_dump_t    last_dump                                                                 [NUM_SLOT];
+  slot_setup_t setup[NUM_SLOT];
+  engine_t engine[NUM_SLOT];
+  slot_model model[NUM_SLOT];
+  tb_cfg_t tcfg;
+  int errors;
+  int salt;  // changes the data bits with the seed
+  int tick;
+  int long_leads;  // commits whose target is 20 or more epochs after their dump
+  bit pair_held;
+  int release_tick;
+  int sync_seen;
+  int sync_expected;
+  int commits[NUM_SLOT];
+  int symbol_checks;
+  int records_seen;
+  bit rec_hold;
+  int burst_ms;  // the next dump of every slot is invalid, so every batch is sent
+  bit burst_due[NUM_SLOT];
+  int held_records;
+  int rearm_records;  // records of slot 20 queued when it is re-armed
+  tb_dump_t last_dump[NUM_SLOT];
+  longint last_start[NUM_SLOT];
 
   function automatic void fail(string text);
     $error("%s", text);
@@ -116,27 +127,26 @@ module tb;
 
   // SIGNAL
   // Data bit j of a slot, from a hash so that every bit is fixed by the slot and generation
-  function automatic int data_bit(int slot, longint j);
-    longint h = (j + 7919 * setup[slot].data_slot + 104729 * setup[slot].generation + salt) *
-                2654435761;
+  function automatic int data_bit(int slot, int generation, longint j);
+    longint h = (j + 7919 * setup[slot].data_slot + 104729 * generation + salt) * 2654435761;
     return int'((h >> 13) & 1);
   endfunction
 
   // Transmitted level of ms k, before any wipe: data bits with the meander for GLONASS,
   // and every 100th GLONASS bit period closes a string with the time mark.
-  function automatic int level(int slot, longint k);
+  function automatic int level(int slot, int generation, longint k);
     longint j = (k - setup[slot].bit_edge) / 20;
     int in_bit = mod20(k - setup[slot].bit_edge);
     int half = in_bit / 10;
     int value;
-    if (!setup[slot].glo) return data_bit(slot, j) ? 1 : -1;
+    if (!setup[slot].glo) return data_bit(slot, generation, j) ? 1 : -1;
     if (mod_string(j) >= 85) begin
       int symbol = 2 * (mod_string(j) - 85) + half;
       int flip = flip_index(symbol) < setup[slot].mark_flips;
       value = mark_bits[symbol] ? 1 : -1;
       return flip ? -value : value;
     end
-    value = data_bit(slot, j) ? 1 : -1;
+    value = data_bit(slot, generation, j) ? 1 : -1;
     return half ? -value : value;
   endfunction
 
@@ -167,11 +177,31 @@ module tb;
     return mod20(e + setup[slot].frame);
   endfunction
 
+  // The bus carries epoch counts modulo 2^32, the testbench counts on.
+  function automatic longint epoch_after(longint base, logic [31:0] value);
+    logic [31:0] ahead = value - base[31:0];
+    return base + longint'(ahead);
+  endfunction
+
+  function automatic longint epoch_before(longint base, logic [31:0] value);
+    logic [31:0] back = base[31:0] - value;
+    return base - longint'(back);
+  endfunction
+
+  // The ms-in-bit of the bit edge when the search started
+  function automatic int sent_edge(int slot);
+    return setup[slot].start_aligned ? 0 : mod20(setup[slot].bit_edge + setup[slot].frame);
+  endfunction
+
   // ENGINE
   // Steps one slot by one ms and returns a dump when an epoch sample ends an integration.
   function automatic bit engine_step(int slot, output tb_dump_t d);
     longint e = engine[slot].epoch;
-    int p = setup[slot].amplitude * level(slot, e) + gauss(setup[slot].noise);
+    int p = setup[slot].amplitude * level(
+        slot, setup[slot].generation, e
+    ) + gauss(
+        setup[slot].noise
+    );
     bit update_now;
     int ended_len;
     if (engine[slot].wipe && setup[slot].glo && ms_of(slot, e) >= 10) p = -p;
@@ -181,7 +211,7 @@ module tb;
       engine[slot].part = engine[slot].total;
       engine[slot].part_taken = 1;
     end
-    update_now = engine[slot].pending && (engine[slot].epoch == longint'(engine[slot].update.target));
+    update_now = engine[slot].pending && (32'(engine[slot].epoch) == engine[slot].update.target);
     if (!update_now && engine[slot].epoch - engine[slot].start != engine[slot].int_len) return 0;
 
     ended_len = int'(engine[slot].epoch - engine[slot].start);
@@ -225,8 +255,9 @@ module tb;
     engine[slot].start = epoch;
     engine[slot].int_len = 1;
     engine[slot].partial = 0;
-    engine[slot].wipe = 0;
-    engine[slot].aligned = 0;
+    engine[slot].wipe = setup[slot].start_wipe;
+    engine[slot].aligned = setup[slot].start_aligned;
+    engine[slot].align_epoch = setup[slot].bit_edge;
     engine[slot].first = 1;
     engine[slot].stopped = 0;
     engine[slot].total = 0;
@@ -326,6 +357,7 @@ module tb;
     if (commit.valid && commit_ready) begin
       ctx_mode_t want;
       automatic int s = int'(commit.slot);
+      automatic longint target = epoch_after(last_dump[s].epoch, commit.mode.target);
       commits[s]++;
       want = model[s].commit_mode(last_dump[s], tcfg);
       if (model[s].commit != 1)
@@ -334,14 +366,15 @@ module tb;
         fail($sformatf("slot %0d: commit generation %0d", s, commit.generation));
       if (commit.mode != want)
         fail($sformatf("slot %0d: commit mode %h, expected %h", s, commit.mode, want));
-      if (longint'(commit.mode.target) <= engine[s].epoch)
+      if (target <= engine[s].epoch || target - last_dump[s].epoch < 2 ||
+          target - last_dump[s].epoch > 21)
         fail($sformatf(
              "slot %0d: commit target %0d not ahead of epoch %0d",
              s,
              commit.mode.target,
              engine[s].epoch
              ));
-      if (mod20(longint'(commit.mode.target) - setup[s].bit_edge) != 0)
+      if (mod20(target - setup[s].bit_edge) != 0)
         fail($sformatf("slot %0d: target %0d is not a bit edge", s, commit.mode.target));
       model[s].commit = 2;
       commit_slot = s;
@@ -349,9 +382,9 @@ module tb;
       rsp_delay = $urandom_range(0, 3);
       rsp_refused = setup[s].refuse;
       engine[s].update = commit.mode;
-      if (longint'(commit.mode.target) - last_dump[s].epoch >= 20) long_leads++;
+      if (target - last_dump[s].epoch >= 20) long_leads++;
       $display("tick %0d: commit of slot %0d for epoch %0d, %0d after its dump", tick, s,
-               commit.mode.target, longint'(commit.mode.target) - last_dump[s].epoch);
+               commit.mode.target, target - last_dump[s].epoch);
       // The first commit of the twin slots waits 18 ticks for its response, so the other twin
       // issues its commit from a dump one epoch before a bit edge.
       release_tick = 0;
@@ -365,7 +398,7 @@ module tb;
 
   // RECORD SINK
   always @(posedge clk) begin
-    rec_ready <= ($urandom_range(0, 3) != 0);
+    rec_ready <= !rec_hold && ($urandom_range(0, 3) != 0);
     if (rst_n && rec_valid && rec_ready) begin
       automatic int s = int'(rec.slot);
       records_seen++;
@@ -382,15 +415,17 @@ module tb;
   // Every soft value must carry the sign of the symbol that was sent.
   function automatic void check_truth(rec_t r);
     int s = int'(r.slot);
-    longint start = longint'(r.payload[31:0]);
+    longint start = epoch_before(engine[s].epoch, r.payload[31:0]);
     int length = setup[s].glo ? 10 : 20;
+    last_start[s] = start;
     if (mod20(start - setup[s].bit_edge) != 0)
       fail($sformatf("slot %0d: batch starts off a bit edge", s));
-    if (longint'(r.sample_time) != start * SAMPLES_PER_MS + s)
+    if (r.sample_time != 48'(start * SAMPLES_PER_MS + s))
       fail($sformatf("slot %0d: batch time", s));
     for (int i = 0; i < int'(r.aux); i++) begin
       longint k = start + i * length;
-      int sent = level(s, k) * (setup[s].amplitude < 0 ? -1 : 1);
+      // A record queued before a re-arm carries the old generation and its data.
+      int sent = level(s, int'(r.flags[9:6]), k) * (setup[s].amplitude < 0 ? -1 : 1);
       int meander = (setup[s].glo && mod20(k - setup[s].bit_edge) >= 10) ? -1 : 1;
       int value = int'($signed(r.payload[64+8*i+:8]));
       symbol_checks++;
@@ -438,6 +473,22 @@ module tb;
     end
   endtask
 
+  // The burst must not break a GLONASS time mark, which takes the last 15 bits of a string and
+  // is found on the dump that ends it.
+  function automatic int pick_burst();
+    for (int t = BURST_FROM; t < RUN_MS - 200; t++) begin
+      bit clear = 1;
+      foreach (setup[s]) begin
+        if (setup[s].active && setup[s].glo) begin
+          int j = mod_string((engine[s].epoch + t - setup[s].bit_edge) / 20);
+          if (j >= 83 || j == 0) clear = 0;
+        end
+      end
+      if (clear) return t;
+    end
+    return -1;
+  endfunction
+
   // SCENARIO
   function automatic void add_slot(int slot, bit glo, int amplitude, int frame, int edge_residue,
                                    bit mode_hw, bit refuse, int flips);
@@ -452,6 +503,8 @@ module tb;
     setup[slot].refuse = refuse;
     setup[slot].mark_flips = flips;
     setup[slot].restart_ms = 0;
+    setup[slot].start_wipe = 0;
+    setup[slot].start_aligned = 0;
     setup[slot].status_ms = 0;
     setup[slot].data_slot = slot;
     setup[slot].host_ms = 0;
@@ -539,9 +592,29 @@ module tb;
     setup[5].noise = 60;
     setup[6].noise = 60;
     engine[6] = engine[5];
+    // GLONASS slots armed with the wipe on: a clone target aligned to the bit edge, and a host
+    // arm that is not.
+    add_slot(38, 1, 900, 0, 12, 1, 0, 0);
+    setup[38].start_wipe = 1;
+    setup[38].start_aligned = 1;
+    arm(38, engine[38].epoch);
+    add_slot(44, 1, -900, 7, 3, 1, 0, 0);
+    setup[44].start_wipe = 1;
+    arm(44, engine[44].epoch);
+    // Slots whose epoch count wraps to 0 after bit sync
+    add_slot(12, 0, 900, 4, 16, 1, 0, 0);
+    arm(12, WRAP - 2100 - 12);
+    add_slot(27, 1, 900, 13, 1, 1, 0, 0);
+    arm(27, WRAP - 2300 - 27);
+    // Re-armed while its last batch waits in the record queue
+    add_slot(20, 0, 900, 10, 5, 1, 0, 0);
+    setup[20].noise = 60;
     setup[45].restart_ms = 1500;
-    setup[45].noise = 500;
+    setup[45].noise = 400;
     setup[22].status_ms = 4000;
+    burst_ms = pick_burst();
+    if (burst_ms < 0) fail("no tick for the burst");
+    setup[20].restart_ms = burst_ms + 21;
 
     dump = '0;
     dump_take = 1'b0;
@@ -553,13 +626,27 @@ module tb;
     wait (init_done);
     @(posedge clk);
 
+    rec_hold = 0;
+    held_records = 0;
+    rearm_records = 0;
     for (tick = 0; tick < RUN_MS; tick++) begin
+      if (tick == burst_ms) begin
+        rec_hold = 1;
+        foreach (burst_due[s]) burst_due[s] = 1;
+      end
+      if (tick == burst_ms + HOLD_MS) begin
+        foreach (model[s]) held_records += model[s].expected.size();
+        if (held_records < 12)
+          fail($sformatf("only %0d records waited through the hold", held_records));
+        rec_hold = 0;
+      end
       burst.delete();
       late.delete();
       for (int s = 0; s < NUM_SLOT; s++) begin
         if (!setup[s].active || engine[s].stopped) continue;
         if (tick == setup[s].restart_ms && tick != 0) begin
           tb_dump_t stale;
+          if (s == 20) rearm_records = model[s].expected.size();
           stale = last_dump[s];
           setup[s].generation++;
           setup[s].frame = (setup[s].frame + 6) % 20;
@@ -593,6 +680,8 @@ module tb;
           if (s == 22 && $urandom_range(0, 49) == 0) continue;
           if (s == 3 && tick < 1000 && $urandom_range(0, 19) == 0) continue;
           if (s == 8 && $urandom_range(0, 59) == 0) d.invalid = 1;
+          if (burst_due[s]) d.invalid = 1;
+          burst_due[s] = 0;
           burst.push_back(d);
         end
       end
@@ -607,7 +696,7 @@ module tb;
       foreach (late[i]) burst.push_back(late[i]);
       send(burst);
       repeat (TICK_CYCLES) @(posedge clk);
-      if (tick inside {100, 600, 1200, 1505, 2500, 3500}) begin
+      if (tick inside {100, 600, 1200, 1505, 2500, 3500} || tick == burst_ms + 22) begin
         foreach (setup[s]) begin
           if (setup[s].active) check_registers(s);
         end
@@ -641,17 +730,11 @@ module tb;
     end
     foreach (setup[s]) begin
       if (!setup[s].active || s == 22) continue;
-      if (model[s].edge_pos != mod20(setup[s].bit_edge + setup[s].frame)) begin
+      if (model[s].edge_pos != sent_edge(s)) begin
         fail($sformatf(
-             "slot %0d: edge found at %0d, sent at %0d",
-             s,
-             model[s].edge_pos,
-             mod20(
-                 setup[s].bit_edge + setup[s].frame
-             )
-             ));
+             "slot %0d: edge found at %0d, sent at %0d", s, model[s].edge_pos, sent_edge(s)));
       end
-      if (setup[s].glo && model[s].meander != mod20(setup[s].bit_edge + setup[s].frame) % 10) begin
+      if (setup[s].glo && model[s].meander != sent_edge(s) % 10) begin
         fail($sformatf("slot %0d: meander edge not at the sent position", s));
       end
     end
@@ -670,12 +753,27 @@ module tb;
         ) != 0) begin
       fail("slot 17: time mark not at a string end");
     end
-    if (commits[3] != 1 || commits[17] != 1 || commits[30] != 1 || commits[41] != 1)
+    if (commits[3] != 1 || commits[17] != 1 || commits[30] != 1 || commits[41] != 1 ||
+        commits[38] != 1 || commits[44] != 1 || commits[12] != 1 || commits[27] != 1)
       fail("one commit per synchronized slot expected");
+    if (model[38].mark_count < 1 || model[38].mark_inverted || model[38].mark_errors != 0)
+      fail("slot 38: time marks after a start with the wipe on");
+    if (model[44].mark_count < 1 || !model[44].mark_inverted || model[44].mark_errors != 0)
+      fail("slot 44: time marks after a start with the wipe on");
+    if (model[27].mark_count < 1 || model[27].mark_inverted || model[27].mark_errors != 0)
+      fail("slot 27: time marks across the epoch wrap");
+    foreach (setup[s]) begin
+      if (s != 12 && s != 27) continue;
+      if (model[s].sync_epoch >= WRAP || last_start[s] < WRAP + 100)
+        fail($sformatf("slot %0d: no symbols on both sides of the epoch wrap", s));
+    end
     if (commits[8] != 1 || model[8].commit != 4)
       fail("slot 8: refused commit retried or not refused");
     if (commits[22] != 0 || commits[33] != 0 || commits[34] != 0)
       fail("commit without the mode channel");
+    if (commits[20] != 2 || model[20].syncs != 2)
+      fail("slot 20: one commit per generation expected");
+    if (rearm_records == 0) fail("slot 20: no record waited in the queue when it was re-armed");
     if (commits[45] != model[45].syncs || model[45].syncs != 2) begin
       fail($sformatf(
            "slot 45: %0d commits for %0d syncs, one sync per generation expected",
@@ -690,6 +788,10 @@ module tb;
 
     $display("records %0d, symbols checked %0d, SYNC pulses %0d, sync epochs: 3 at %0d, 17 at %0d",
              records_seen, symbol_checks, sync_seen, model[3].sync_epoch, model[17].sync_epoch);
+    $display(
+        "records held at once %0d, of slot 20 at its re-arm %0d, sync epochs: 38 at %0d, 44 at %0d, 12 at %0d, 27 at %0d",
+        held_records, rearm_records, model[38].sync_epoch, model[44].sync_epoch,
+        model[12].sync_epoch, model[27].sync_epoch);
     if (errors == 0) $display("TEST PASSED: unit_bsync");
     else $display("TEST FAILED: unit_bsync with %0d errors", errors);
     $finish;
