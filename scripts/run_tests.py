@@ -23,6 +23,13 @@ UNIT_BENCHES = {
     "unit_sched": ("dv/unit/sched/sched.f", "tb"),
     "unit_dfe": ("dv/unit/dfe/dfe.f", "tb_dfe"),
     "unit_cgen": ("dv/unit/cgen/cgen.f", "tb_cgen"),
+    "unit_bsync": ("dv/unit/bsync/bsync.f", "tb"),
+    "unit_acq": ("dv/unit/acq/acq.f", "tb_acq"),
+    "unit_loop": ("dv/unit/loop/loop.f", "tb_loop"),
+    "unit_loop_closed": ("dv/unit/loop_closed/loop_closed.f", "tb_loop_closed"),
+    "unit_acq_design": ("dv/unit/acq_design/acq_design.f", "tb_acq_design"),
+    "unit_acq_budget": ("dv/unit/acq_design/acq_budget.f", "tb_acq_design"),
+    "unit_acq_wrap": ("dv/unit/acq_design/acq_wrap.f", "tb_acq_design"),
 }
 FAIL_PATTERNS = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|\bFATAL\b)", re.IGNORECASE)
 
@@ -174,6 +181,7 @@ def main():
             script = {
                 "py_regs": "python3 dv/tests/regs/check_header.py",
                 "py_bounds": "python3 dv/py/fixed_point_bounds.py",
+                "py_loop_bounds": "python3 dv/py/loop_bounds.py",
                 "py_codes": "bash dv/py/run_code_check.sh",
             }.get(name)
             if script is None:
