@@ -12,6 +12,32 @@ The rotation step looks up the carrier table and forms I' and Q' and the tap sig
 The accumulate step adds both lanes into the slot's totals and takes dump and partial snapshots at the epoch sample.
 The meander wipe is applied by flipping the three tap signs, which is the same as negating I' and Q'.
 
+The engine is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - ``lmk_corr``
+     - round time, context buffers, code window request, sample pairs, sample path and store
+   * - ``lmk_corr_block``
+     - block decision, full block index and TIC match, skip advance
+   * - ``lmk_corr_nco``
+     - NCO and counter state, late rule at the load, update targets, the two lanes
+   * - ``lmk_corr_code``
+     - code fraction sums of both lanes, each the fraction plus a constant of the block
+   * - ``lmk_corr_carr``
+     - carrier sums of both lanes from the state at the start of the pair
+   * - ``lmk_corr_step``
+     - one sample of the per-sample rule
+   * - ``lmk_corr_lane``, ``lmk_corr_table``
+     - carrier wipe-off and tap signs of one sample
+   * - ``lmk_corr_acc``
+     - totals and partials of the four slots
+   * - ``lmk_corr_stage``
+     - dump staging and the measurement latch
+
 Phase timing
 ------------
 
@@ -32,15 +58,17 @@ A signal "on cycle c" is asserted while ``time_i.cycle`` equals c and is sampled
    * - 63 of phase p-1
      - next buffer becomes active
    * - 0
-     - bus block B is taken from the slot's ring and the block decision is made, ``sample_count_i`` is sampled
+     - bus block B is taken from the slot's ring and ``sample_count_i`` is sampled
    * - 1
-     - full block index, block start time and TIC match are formed, ``tic_i`` is sampled
-   * - 2 to 33
-     - NCO step for pairs 0 to 31 (the bus pair of cycle c is stepped on cycle c+2)
-   * - 1 to 3
-     - skip advance instead of the NCO step, when the decision is a skip
-   * - 2 to 33
-     - a latch enters the latch output register on the NCO step of its sample, ``latch_o.valid`` from the next cycle
+     - the block decision is made and the slot's context enters the NCO state, the full block index is formed, ``tic_i`` is sampled
+   * - 2
+     - TIC match, a status record is staged
+   * - 3 to 34
+     - NCO step for pairs 0 to 31 (the bus pair of cycle c is stepped on cycle c+3)
+   * - 2 to 14
+     - skip advance instead of the NCO step, when the decision is a skip (products on cycles 3 to 10, sums on 11 and 12, advance on 13, raise on 14)
+   * - 4 to 35
+     - a latch enters the latch output register one cycle after the NCO step of its sample, ``latch_o.valid`` from the next cycle
    * - 48 (``STORE_CYCLE``)
      - ``store_o`` pulse, one per served phase that had a load
    * - 49 (``DUMP_CYCLE``)
@@ -100,6 +128,16 @@ Totals, partials and the partial-valid flag of the four slots stay in the engine
 Ahead is set when the advance of the last sample of a block carried the epoch count one above the last epoch raised, so the first sample of the next block is an epoch sample.
 The CTRL word can only express the opposite case (behind), so the engine keeps this bit itself.
 All four are cleared by a start and by every status record.
+The store shows ahead in ``store_o.pending`` for a written-back slot, so the scheduler knows that the code word it receives holds an epoch that the next block raises.
+
+Dump contents
+-------------
+
+Besides the fields of the tracking path specification a dump carries ``setting``.
+Its ``rate_hw``, ``mode_hw`` and ``fdma`` come from the parameter word of the active context.
+``ms_in_bit`` is the value after the epoch test of the dump's epoch sample, before an update with the align bit reloads it.
+``int_len``, ``spacing``, ``partial``, ``wipe`` and ``profile`` are those after the updates of the epoch sample, which is the mode of the integration that starts there.
+A status record carries ``setting`` as zero.
 
 Rules chosen where the tracking path leaves a choice
 -----------------------------------------------------
@@ -122,8 +160,13 @@ Within one phase at most twelve dumps exist, and the arbiter drains them in twel
 Timing
 ------
 
-The longest path is the NCO step, which runs two samples in sequence.
-Each lane forms the code and carrier sums with and without a rate update side by side from its input state, the sum of the update and the advance as one three-input add, and the late update decision only selects among them, so the pair is about two adder delays deep.
-The update targets are compared with the epoch count and its neighbours from one below to two above; lane 1 picks its match by the epoch step of lane 0, and the epoch count after the pair is picked from the counts two below to four above.
-The full block index is the high half of the sample count in blocks, less one where the bus block is above its low half, so the TIC compare on cycle 1 follows no full-width subtract.
-The sample path has one table lookup and 4-bit by 4-bit products per stage, and the skip uses two 32 x 7 bit products over three spare cycles.
+Whole-design synthesis times the engine's paths with longer wires than the synthesis of the engine alone, so no full-width carry chain follows another within a cycle, and the wide adders take their carries across bytes by select.
+
+- The bus block and the sample count are registered on cycle 0, the decision and the full block index follow on cycle 1, and the TIC compare on cycle 2. The sample pairs wait one cycle more to match.
+- The code sums of a pair, with their carries into the chip, are registered on the cycle before the pair. During a block they are formed for each outcome of the running pair (no rate update, an update on lane 0, an update on lane 1) and the outcome selects among them. Each is the fraction plus a constant of the block (a sum of multiples of the code rates and the step), and the constants are formed from the active context on cycles 0 and 1.
+- The carrier sums of both lanes are taken from the state at the start of the pair, lane 1 as one multi-operand add. They cover the fraction and a change of the cycle count of at most three either way. The cycle count itself is brought up to date on the next cycle, and the latch adds the same change.
+- The epoch counts from two below to four above the state, and the chips from one below to two above it with their neighbours, are formed beside the pair. Lane 1 and the state after the pair pick from them by the epoch and chip steps of lane 0.
+- The update targets less 0 to 3, and the late rule's three outcomes, are registered with the context swap.
+- The measurement latch registers the lane state of its sample first and formats it a cycle later.
+- The accumulator adds both lane terms to the total in one carry-save step.
+- The skip forms its products by shift and add over the seven bits of the block count, one 32-bit half of each carrier sum per step, then the chip sum, the advance and the raise, thirteen cycles in all.

@@ -88,10 +88,13 @@ Per-sample rule
 ---------------
 
 The slot state is the carrier phase (cycles and a 32-bit fraction, handled as one 64-bit number), the signed carrier rate, the code phase (epoch count, chip and 32-bit fraction, handled as one unwrapped number), the code rate, the last epoch raised and the counters in CTRL.
-The last epoch raised is the epoch count plus behind.
+The last epoch raised is the epoch count plus behind, except while an epoch is pending as described next.
 When the last sample of a block carries the code phase into the next epoch, that epoch is raised on the first sample of the next block.
 The engine keeps this pending epoch in a per-slot bit of its own, beside the accumulators, because the CTRL word has no room for it.
-A host read of the CODE and CTRL words between the two blocks shows the new epoch count with behind clear.
+Between the two blocks the last epoch raised is therefore one below the epoch count.
+A host read of the CODE and CTRL words in that interval shows the new epoch count, chip 0, a code fraction below the code rate and behind clear.
+The counters in CTRL (ms_in_bit, dump_cnt and part_cnt) still belong to the last epoch raised, so the ms-in-bit of the epoch count shown is ms_in_bit + 1 modulo 20, not the value that step 4 gives for these words.
+The words do not show whether an epoch is pending.
 Samples 0 to 63 of a block are taken in order.
 For each sample the engine does the following.
 
@@ -135,10 +138,51 @@ Every slot latches on the same input sample, so the skew between slots is zero.
 Clone
 -----
 
-The clone is built in a later release. Its rules are fixed here so that the context layout and the tests do not change when it lands.
+A clone starts a second slot (the target) on the signal that a running slot (the source) tracks, on another antenna and with software-given offsets.
+The request names the source and target slots, the target antenna, a signed code phase offset (2^-16 chip), a signed carrier phase offset (2^-32 cycle), a signed carrier frequency offset (2^-32 cycle per sample) and the target's initial integration length and loop profile.
+The source is only read, so it is never disturbed, even in the middle of an integration.
 
-* A clone request names the source and target slots, the target antenna, signed code phase, carrier phase and carrier frequency offsets, and the target's initial integration length and loop profile.
-* The source's state is captured at its next write-back, advanced by one block and offset through the unwrapped code phase, and written to the target, which starts two blocks later.
-* If the one-block advance would cross a code epoch of the source, the capture moves to the following write-back. The copied state then already holds that epoch, its ms-in-bit and any update applied on it.
-* The target copies the source's epoch count, ms-in-bit and meander setting. A negative code offset that borrows from the epoch count sets behind, so the target's ms-in-bit and latches follow the same rule as a backward code step.
-* Arming or cloning onto a slot clears both request numbers and increments the generation, so an update or a queued dump of the slot's previous use never acts on the new signal. Units that queue dumps discard those of an older generation.
+Request checks
+  The clone is rejected, and nothing is written, if the source or target number is 48 or more, if source and target are the same slot, if the integration length is outside 1 to 20, if the code offset is more than one chip either way (outside -65,536 to 65,536), or if the target is busy (armed, running, or faulted with its fault record not yet written).
+  Otherwise it is aborted if the source is not running.
+
+Capture
+  The source's state words are captured from its next write-back, the state at the first sample of block n = next_block (n = b + 1 after block b).
+  A write-back is postponed to the source's following one when the engine reports the pending epoch of its code word (the store's pending bit), or when advancing the code phase by 64 times the code rate would reach the next epoch, that is when chip x 2^32 + fraction + 64 x code_rate >= L x 2^32 with L the code length of the source's band.
+  Block n then holds no epoch sample of the source, so neither an epoch nor an update of the source falls into it, and the rates are constant over it.
+  The clone is aborted if the source stops being running (disable, fault, lost resynchronization) before the capture.
+
+Target words
+  The target starts at block n + 1 (b + 2), one block after the captured state, so its words describe the first sample of that block.
+  With x = chip x 2^32 + fraction, the code position is advanced and offset as one unwrapped number, x' = x + 64 x code_rate + 65,536 x code_offset.
+  If x' is negative the epoch count borrows one and x' gains L x 2^32, and if x' is L x 2^32 or more the epoch count carries one and x' loses L x 2^32.
+  The carrier phase (cycles and fraction as one 64-bit number) becomes phase + 64 x carr_rate + carr_offset, with the rate and offset sign-extended and the sum taken modulo 2^64.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Word
+       - Content
+     * - PARAM
+       - the source's band, PRN, fdma, rate_hw and mode_hw, the requested antenna and profile, start_block n + 1, reserved bits zero
+     * - CARR
+       - the advanced and offset carrier phase
+     * - RATES
+       - the source's code rate, and its carrier rate plus the frequency offset modulo 2^32
+     * - CODE
+       - the epoch count after any borrow or carry, and the fraction of x'
+     * - CTRL
+       - next_block n + 1, chip of x', ms_in_bit as below, the source's spacing and wipe, the requested int_len and profile, first set, all else zero (partial, counters, behind, started, invalid and both applied numbers)
+     * - RATE_A, RATE_B, MODE
+       - zero
+
+  The target starts like an armed slot, with its epoch count taken as the last epoch raised.
+  Its ms_in_bit is therefore the ms-in-bit of its own epoch count, (m + e_t - e_s - behind) modulo 20, with m, e_s and behind from the source's captured CTRL and CODE words and e_t the target's epoch count.
+  A borrow thus gives the target the ms-in-bit of the epoch before, exactly as behind does for a backward code step, and the target raises the source's epoch when its own code phase reaches it, so its epoch count never jumps and its first epoch is one of the source's.
+  The first flag makes the loops initialize the target's carrier phase from its first dump.
+
+Target lifecycle
+  When the target's words are written it is armed as by an ARM: its generation increments, both request numbers, applied numbers and copies are cleared, and rate_hw and mode_hw are taken from its new PARAM word.
+  The loops are told of the clone when the words are written, and they copy the source's frequency and frequency-rate integrators to the target and add the frequency offset to the frequency integrator.
+  Units that queue dumps discard those of an older generation, so no update or dump of the slot's previous use acts on the new signal.
+  The target then starts at block n + 1 like any armed slot, and it misses its start (returns to idle with the start-missed flag) if that block has already been processed when it is first loaded.

@@ -26,7 +26,7 @@ module lmk_corr_acc
   epl_t [          1:0] term;
   epl_t                 base;
   epl_t                 after_first;
-  epl_t                 middle;
+  epl_t                 pair_sum;
   epl_t                 snapshot;
 
   function automatic logic signed [ACC_W-1:0] signed_term(input logic signed [ROT_W-1:0] value,
@@ -52,25 +52,43 @@ module lmk_corr_acc
   end
 
   // ACCUMULATE
+  // Both lane terms are added to the base in one carry-save step. A restart on lane 1 keeps only
+  // the lane 1 term, and the snapshot of a lane 1 epoch is formed beside it.
+  function automatic logic signed [ACC_W-1:0] add3(input logic [ACC_W-1:0] a,
+                                                   input logic [ACC_W-1:0] b,
+                                                   input logic [ACC_W-1:0] c);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUM_W-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = add3_select(SUM_W'(a), SUM_W'(b), SUM_W'(c));
+    return total[ACC_W-1:0];
+  endfunction
+
+  logic restart0;
+  logic restart1;
+
+  assign restart0 = ev_i.valid && ev_i.restart && !ev_i.lane;
+  assign restart1 = ev_i.valid && ev_i.restart && ev_i.lane;
+
   always_comb begin
-    base = (ev_i.valid && ev_i.restart && !ev_i.lane) ? '0 : total_q[set_i];
+    base = restart0 ? '0 : total_q[set_i];
     after_first.e_i = base.e_i + term[0].e_i;
     after_first.e_q = base.e_q + term[0].e_q;
     after_first.p_i = base.p_i + term[0].p_i;
     after_first.p_q = base.p_q + term[0].p_q;
     after_first.l_i = base.l_i + term[0].l_i;
     after_first.l_q = base.l_q + term[0].l_q;
-    middle = (ev_i.valid && ev_i.restart && ev_i.lane) ? '0 : after_first;
+    pair_sum.e_i = add3(base.e_i, term[0].e_i, term[1].e_i);
+    pair_sum.e_q = add3(base.e_q, term[0].e_q, term[1].e_q);
+    pair_sum.p_i = add3(base.p_i, term[0].p_i, term[1].p_i);
+    pair_sum.p_q = add3(base.p_q, term[0].p_q, term[1].p_q);
+    pair_sum.l_i = add3(base.l_i, term[0].l_i, term[1].l_i);
+    pair_sum.l_q = add3(base.l_q, term[0].l_q, term[1].l_q);
     snapshot = ev_i.lane ? after_first : total_q[set_i];
 
     total_d = total_q;
     partial_d = partial_q;
-    total_d[set_i].e_i = middle.e_i + term[1].e_i;
-    total_d[set_i].e_q = middle.e_q + term[1].e_q;
-    total_d[set_i].p_i = middle.p_i + term[1].p_i;
-    total_d[set_i].p_q = middle.p_q + term[1].p_q;
-    total_d[set_i].l_i = middle.l_i + term[1].l_i;
-    total_d[set_i].l_q = middle.l_q + term[1].l_q;
+    total_d[set_i] = restart1 ? term[1] : pair_sum;
     if (ev_i.valid && ev_i.take_partial) begin
       partial_d[set_i] = snapshot;
     end

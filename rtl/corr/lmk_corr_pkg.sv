@@ -76,6 +76,84 @@ package lmk_corr_pkg;
     ctx_mode_t   mode;
   } corr_shadow_t;
 
+  // Code fraction sums of one lane, each with its carry into the chip
+  localparam int unsigned CODE_SUM_W = FRAC_W + 4;
+
+  typedef struct packed {
+    logic [FRAC_W:0]   step_sum;       // fraction plus the code step
+    logic [FRAC_W+1:0] hit_sum;        // fraction plus the code step and the new code rate
+    logic [FRAC_W:0]   miss_sum;       // fraction plus the code rate
+    logic [FRAC_W:0]   miss_sum_hit0;  // lane 1 only, after an update on lane 0
+  } corr_code_t;
+
+  // Constants of a block that bring the fraction at a pair's start to the code sums of the pair
+  typedef struct packed {
+    logic [CODE_SUM_W-1:0] start;   // to the fraction at the pair's start
+    logic [CODE_SUM_W-1:0] r;       // plus the code rate
+    logic [CODE_SUM_W-1:0] r2;      // plus twice the code rate
+    logic [CODE_SUM_W-1:0] s;       // plus the code step
+    logic [CODE_SUM_W-1:0] s_rn;    // plus the step and the new rate
+    logic [CODE_SUM_W-1:0] s_2rn;   // plus the step and twice the new rate
+    logic [CODE_SUM_W-1:0] r_s;     // plus the rate and the step
+    logic [CODE_SUM_W-1:0] r_s_rn;  // plus the rate, the step and the new rate
+  } corr_const_t;
+
+  // Carrier sums of one lane, relative to the pair's start
+  typedef struct packed {
+    logic [PHASE64_W-1:0] carr_hit_mid;   // phase plus the carrier step
+    logic [PHASE64_W-1:0] carr_hit_adv;   // phase plus the carrier step and the new rate
+    logic [PHASE64_W-1:0] carr_miss_adv;  // phase plus the carrier rate
+  } corr_carr_t;
+
+  // Code and carrier sums of one lane
+  typedef struct packed {
+    logic [FRAC_W:0]      step_sum;
+    logic [FRAC_W+1:0]    hit_sum;
+    logic [FRAC_W:0]      miss_sum;
+    corr_carr_t           carr;
+  } corr_sums_t;
+
+  // Epoch counts one below, one above and two above a lane's input state
+  typedef struct packed {
+    logic [EPOCH_W-1:0] dec;
+    logic [EPOCH_W-1:0] inc;
+    logic [EPOCH_W-1:0] inc2;
+  } corr_near_t;
+
+  // Chip of a lane's input state and its neighbours, taken modulo the code length
+  typedef struct packed {
+    logic              zero;
+    logic              last;       // code length less one
+    logic              last2;      // code length less two
+    logic [CHIP_W-1:0] dec;        // one below
+    logic [CHIP_W-1:0] dec_next;   // one below, plus one without wrap
+    logic [CHIP_W-1:0] inc;        // one above
+    logic [CHIP_W-1:0] inc_next;   // one above, plus one without wrap
+    logic [CHIP_W-1:0] next;       // plus one without wrap
+  } corr_chip_t;
+
+  // Change of the chip over one sample, -1 to 2
+  typedef enum logic [1:0] {
+    CHIP_SAME = 2'd0,
+    CHIP_DEC  = 2'd1,
+    CHIP_INC  = 2'd2,
+    CHIP_INC2 = 2'd3
+  } corr_chip_step_e;
+
+  function automatic corr_chip_t chip_info(input logic [CHIP_W-1:0] chip,
+                                           input logic [CHIP_W-1:0] len);
+    corr_chip_t info;
+    info.zero = chip == '0;
+    info.last = chip == len - 1'b1;
+    info.last2 = chip == len - CHIP_W'(2);
+    info.dec = info.zero ? len - 1'b1 : chip - 1'b1;
+    info.dec_next = info.zero ? len : chip;
+    info.inc = info.last ? '0 : chip + 1'b1;
+    info.inc_next = info.last ? CHIP_W'(1) : chip + CHIP_W'(2);
+    info.next = chip + 1'b1;
+    return info;
+  endfunction
+
   // What one sample does, for the sample path and the dump
   typedef struct packed {
     logic                    epoch;         // epoch sample
@@ -92,6 +170,7 @@ package lmk_corr_pkg;
     logic                    rate_hit;
     logic                    mode_hit;
     logic [EPOCH_W-1:0]      epoch_raised;
+    logic [MS_W-1:0]         ms_in_bit;     // after the epoch test, before an aligning update
     dump_flags_t             flags;
     logic [LEN_W-1:0]        int_len;       // fields of the integration that ended
     logic [PROFILE_W-1:0]    profile;
@@ -134,6 +213,78 @@ package lmk_corr_pkg;
       EPOCH_INC2: return 3'd3;
       default: return 3'd1;
     endcase
+  endfunction
+
+  // A 32-bit count plus a small signed value, with the carry taken across bytes by select, so
+  // that no carry ripples through all 32 bits
+  function automatic logic [31:0] add_small(input logic [31:0] value,
+                                            input logic signed [3:0] delta);
+    logic [ 8:0] low;
+    logic [31:8] up;
+    logic [31:8] down;
+    logic        run_up;
+    logic        run_down;
+    low = {1'b0, value[7:0]} + 9'(delta);
+    run_up = !delta[3] && low[8];
+    run_down = delta[3] && low[8];
+    for (int b = 1; b < 4; b++) begin
+      up[8*b+:8] = run_up ? value[8*b+:8] + 1'b1 : value[8*b+:8];
+      down[8*b+:8] = run_down ? value[8*b+:8] - 1'b1 : value[8*b+:8];
+      run_up = run_up && (value[8*b+:8] == '1);
+      run_down = run_down && (value[8*b+:8] == '0);
+    end
+    return delta[3] ? {down, low[7:0]} : {up, low[7:0]};
+  endfunction
+
+  // Adders with carry select over bytes, so that no carry ripples through the whole width. Narrower
+  // operands are zero-extended, and the unused bytes fall away in synthesis.
+  localparam int unsigned SUM_W = 64;
+
+  function automatic logic [SUM_W:0] add_select(input logic [SUM_W-1:0] a,
+                                                input logic [SUM_W-1:0] b, input logic carry_in);
+    logic [SUM_W-1:0] sum;
+    logic [8:0] with_carry;
+    logic [8:0] without_carry;
+    logic carry;
+    carry = carry_in;
+    for (int p = 0; p < SUM_W / 8; p++) begin
+      without_carry = 9'(a[8*p+:8]) + 9'(b[8*p+:8]);
+      with_carry = 9'(a[8*p+:8]) + 9'(b[8*p+:8]) + 1'b1;
+      sum[8*p+:8] = carry ? with_carry[7:0] : without_carry[7:0];
+      carry = carry ? with_carry[8] : without_carry[8];
+    end
+    return {carry, sum};
+  endfunction
+
+  // Three operands through one carry-save step
+  function automatic logic [SUM_W-1:0] add3_select(input logic [SUM_W-1:0] a,
+                                                   input logic [SUM_W-1:0] b,
+                                                   input logic [SUM_W-1:0] c);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUM_W:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = add_select(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, 1'b0);
+    return total[SUM_W-1:0];
+  endfunction
+
+  function automatic logic [SUM_W-1:0] add4_select(input logic [SUM_W-1:0] a,
+                                                   input logic [SUM_W-1:0] b,
+                                                   input logic [SUM_W-1:0] c,
+                                                   input logic [SUM_W-1:0] d);
+    logic [SUM_W-1:0] half;
+    logic [SUM_W-1:0] carry;
+    half  = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return add3_select(half, carry, d);
+  endfunction
+
+  function automatic logic [CODE_SUM_W-1:0] code_add(input logic [CODE_SUM_W-1:0] a,
+                                                     input logic [CODE_SUM_W-1:0] b);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUM_W:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = add_select(SUM_W'(a), SUM_W'(b), 1'b0);
+    return total[CODE_SUM_W-1:0];
   endfunction
 
   function automatic logic [CHIP_W-1:0] code_len(input band_e band);

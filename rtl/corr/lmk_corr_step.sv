@@ -10,16 +10,17 @@ module lmk_corr_step
     input  logic             active_i,       // the sample belongs to a processed block
     input  logic             rate_target_i,  // the state's epoch is the rate target
     input  logic             mode_target_i,  // the state's epoch is the mode target
+    input  corr_sums_t       sums_i,
+    input  corr_near_t       epoch_near_i,   // epoch counts next to the state's
+    input  corr_chip_t       chip_i,         // the state's chip and its neighbours
     output corr_nco_t        mid_o,          // after the updates, before the advance
     output corr_nco_t        state_o,
     output corr_epoch_step_e epoch_step_o,
+    output corr_chip_step_e  chip_step_o,
     output corr_lane_t       lane_o
 );
 
   `include "lmk_assert.svh"
-
-  localparam int unsigned CODE_STEP_SHIFT = 17;
-  localparam int unsigned CARR_STEP_SHIFT = 16;
 
   logic [CHIP_W-1:0] len;
   assign len = code_len(band_i);
@@ -37,20 +38,14 @@ module lmk_corr_step
   logic                      mode_hit;
   logic                      rate_hit;
   logic                      short_int;
-  logic      [   FRAC_W-1:0] step_lo;
   logic                      step_neg;
   logic      [     FRAC_W:0] step_sum;
   logic                      code_back;
   logic                      code_fwd;
-  logic      [   FRAC_W+1:0] hit_xor;
-  logic      [   FRAC_W+1:0] hit_maj;
   logic      [   FRAC_W+1:0] hit_sum;
   logic                      hit_carry;
   logic      [     FRAC_W:0] miss_sum;
-  logic      [PHASE64_W-1:0] carr_step;
-  logic      [PHASE64_W-1:0] carr_rate_a;
   logic      [PHASE64_W-1:0] carr_hit_mid;
-  logic      [PHASE64_W-1:0] carr_maj;
   logic      [PHASE64_W-1:0] carr_hit_adv;
   logic      [PHASE64_W-1:0] carr_miss_adv;
   logic                      chip_zero;
@@ -143,55 +138,41 @@ module lmk_corr_step
   end
 
   // RATE UPDATE
-  // The code and carrier sums of an update and of the advance after it are formed side by side
-  // from the state, and the late update decision only selects, so that the second lane starts
-  // one adder after the first.
+  // The code and carrier sums of an update and of the advance after it come in formed from the
+  // slot's state, and the update decision only selects among them.
   assign rate_hit = epoch && s_mode.rate_pend && rate_target_i;
 
   // Code fraction
-  assign step_lo = FRAC_W'(shadow_i.rate_b.code_step) << CODE_STEP_SHIFT;
   assign step_neg = shadow_i.rate_b.code_step[STEP_W-1];
-  assign step_sum = {1'b0, s_mode.code_frac} + {1'b0, step_lo};
+  assign step_sum = sums_i.step_sum;
   assign code_back = step_neg && !step_sum[FRAC_W];
   assign code_fwd = !step_neg && step_sum[FRAC_W];
-  assign hit_xor = {2'b00, s_mode.code_frac ^ step_lo ^ shadow_i.rate_a.code_rate};
-  assign hit_maj = {
-    1'b0,
-    (s_mode.code_frac & step_lo) | (s_mode.code_frac & shadow_i.rate_a.code_rate)
-                        | (step_lo & shadow_i.rate_a.code_rate),
-    1'b0
-  };
-  assign hit_sum = hit_xor + hit_maj;
+  assign hit_sum = sums_i.hit_sum;
   assign hit_carry = step_sum[FRAC_W] ? hit_sum[FRAC_W+1] : hit_sum[FRAC_W];
-  assign miss_sum = {1'b0, s_mode.code_frac} + {1'b0, s_mode.code_rate};
+  assign miss_sum = sums_i.miss_sum;
 
   // Carrier phase
-  assign carr_step = PHASE64_W'($signed(shadow_i.rate_b.carr_step)) << CARR_STEP_SHIFT;
-  assign carr_rate_a = PHASE64_W'($signed(shadow_i.rate_a.carr_rate));
-  assign carr_hit_mid = s_mode.carr_phase + carr_step;
-  assign carr_maj = (s_mode.carr_phase & carr_step) | (s_mode.carr_phase & carr_rate_a)
-                  | (carr_step & carr_rate_a);
-  assign carr_hit_adv = (s_mode.carr_phase ^ carr_step ^ carr_rate_a) + (carr_maj << 1);
-  assign carr_miss_adv = s_mode.carr_phase + PHASE64_W'($signed(s_mode.carr_rate));
+  assign carr_hit_mid = sums_i.carr.carr_hit_mid;
+  assign carr_hit_adv = sums_i.carr.carr_hit_adv;
+  assign carr_miss_adv = sums_i.carr.carr_miss_adv;
 
   // Chip candidates
-  assign chip_zero = s_mode.chip == '0;
-  assign chip_last = s_mode.chip == len - 1'b1;
-  assign chip_dec = chip_zero ? len - 1'b1 : s_mode.chip - 1'b1;
-  assign chip_inc = chip_last ? '0 : s_mode.chip + 1'b1;
+  assign chip_zero = chip_i.zero;
+  assign chip_last = chip_i.last;
+  assign chip_dec = chip_i.dec;
+  assign chip_inc = chip_i.inc;
   assign wrap_back = code_back && chip_zero;
   assign wrap_fwd = code_fwd && chip_last;
   assign rate_chip = code_back ? chip_dec : code_fwd ? chip_inc : s_mode.chip;
-  assign rate_chip_next = code_back ? chip_dec + 1'b1 : code_fwd ? chip_inc + 1'b1
-                                                                 : s_mode.chip + 1'b1;
-  assign rate_chip_last = code_back ? (chip_zero || (s_mode.chip == len))
-                        : code_fwd ? (chip_last ? (len == CHIP_W'(1)) : (s_mode.chip == len - CHIP_W'(2)))
+  assign rate_chip_next = code_back ? chip_i.dec_next : code_fwd ? chip_i.inc_next : chip_i.next;
+  assign rate_chip_last = code_back ? chip_zero
+                        : code_fwd ? (chip_last ? (len == CHIP_W'(1)) : chip_i.last2)
                         : chip_last;
 
   // Epoch candidates
-  assign epoch_dec = s_mode.epoch - 1'b1;
-  assign epoch_inc = s_mode.epoch + 1'b1;
-  assign epoch_inc2 = s_mode.epoch + EPOCH_W'(2);
+  assign epoch_dec = epoch_near_i.dec;
+  assign epoch_inc = epoch_near_i.inc;
+  assign epoch_inc2 = epoch_near_i.inc2;
 
   always_comb begin
     s_rate = s_mode;
@@ -245,6 +226,7 @@ module lmk_corr_step
     lane_o.rate_hit = rate_hit;
     lane_o.mode_hit = mode_hit;
     lane_o.epoch_raised = s_count.epoch;
+    lane_o.ms_in_bit = s_epoch.ms_in_bit;
     lane_o.flags.first = s_count.first;
     lane_o.flags.invalid = s_count.invalid;
     lane_o.flags.short_int = short_int;
@@ -276,13 +258,25 @@ module lmk_corr_step
             s_adv.epoch = epoch_inc;
           end
         end else begin
-          s_adv.chip = rate_hit ? rate_chip_next : s_mode.chip + 1'b1;
+          s_adv.chip = rate_hit ? rate_chip_next : chip_i.next;
         end
       end
     end
   end
 
   assign state_o = s_adv;
+
+  // Chip after the sample against the chip before, modulo the code length
+  always_comb begin
+    chip_step_o = CHIP_SAME;
+    if (rate_hit && code_back) begin
+      chip_step_o = (active_i && adv_carry) ? CHIP_SAME : CHIP_DEC;
+    end else if (rate_hit && code_fwd) begin
+      chip_step_o = (active_i && adv_carry) ? CHIP_INC2 : CHIP_INC;
+    end else if (active_i && adv_carry) begin
+      chip_step_o = CHIP_INC;
+    end
+  end
 
   always_comb begin
     epoch_step_o = EPOCH_SAME;

@@ -4,25 +4,26 @@
 
 `ifndef SYNTHESIS
 
-// Concurrent property, disabled in reset and on the edge that releases it. The released reset
-// rises on a clock edge, where the flops still see it low, so that edge is not checked.
+// The disable takes the reset as sampled with the properties. The synchronized reset rises just
+// after a clock edge, so its current value would enable that edge's attempt on state that was
+// still held in reset. The first cycle out of reset is checked.
 `define LMK_ASSERT(name, prop, clk, rst_n) \
-  name: assert property (@(posedge clk) disable iff (!(rst_n)) ($past(rst_n) |-> (prop))) \
+  name: assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (prop)) \
     else $error("assertion %m failed");
 
 // Signal known outside reset
 `define LMK_ASSERT_KNOWN(name, sig, clk, rst_n) \
-  name: assert property (@(posedge clk) disable iff (!(rst_n)) (!$isunknown(sig))) \
+  name: assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (!$isunknown(sig))) \
     else $error("assertion %m failed: unknown value");
 
 // Valid held with stable payload until ready
 `define LMK_ASSERT_HANDSHAKE(name, valid, ready, payload, clk, rst_n) \
-  name: assert property (@(posedge clk) disable iff (!(rst_n)) \
-    ($past(rst_n) && (valid) && !(ready)) |=> ((valid) && $stable(payload))) \
+  name: assert property (@(posedge clk) disable iff (!$sampled(rst_n)) \
+    ((valid) && !(ready)) |=> ((valid) && $stable(payload))) \
     else $error("assertion %m failed: handshake dropped or changed");
 
 `define LMK_COVER(name, prop, clk, rst_n) \
-  name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
+  name: cover property (@(posedge clk) disable iff (!$sampled(rst_n)) (prop));
 
 `else
 

@@ -100,7 +100,7 @@ endtask
 
 task automatic scenario_final_checks();
   if (n_short == 0 || n_partial == 0 || n_status < 5 || n_latch < 8 || n_skip < 3 || n_late < 2
-      || n_applied < 6 || !gap_small_done || dump_tic_seen != 2'b11 || n_dump < 20) begin
+      || n_applied < 6 || n_pending == 0 || !gap_small_done || dump_tic_seen != 2'b11 || n_dump < 20) begin
     $error("scenario did not reach every case");
     errors++;
   end

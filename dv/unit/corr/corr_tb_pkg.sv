@@ -218,6 +218,7 @@ package corr_tb_pkg;
         diff = bus_block - (armed ? c.param.start_block : c.ctrl.next_block);
         if ($signed(diff) < 0) begin
           res.store.write  = 1;
+          res.store.pending = ahead[set];
           res.store.state  = {c.ctrl, c.code, c.rates, c.carr};
           res.store.events = ev;
           return res;
@@ -337,12 +338,14 @@ package corr_tb_pkg;
           longint snap[6];
           dump_t d = '0;
           int ms_cur;
+          int ms_epoch;
           // 1. epoch test
           if (e > l) begin
             epoch = 1;
             l = e;
             ms = (ms + 1) % MS_IN_BIT;
           end
+          ms_epoch = ms;
           // 2. counters
           started_before = started;
           if (epoch) begin
@@ -445,6 +448,15 @@ package corr_tb_pkg;
             d.carr_rate = 32'(cr);
             d.code_rate = 32'(kr);
             d.total = to_epl(snap);
+            d.setting.rate_hw = c.param.rate_hw;
+            d.setting.mode_hw = c.param.mode_hw;
+            d.setting.fdma = c.param.fdma;
+            d.setting.ms_in_bit = 5'(ms_epoch);
+            d.setting.int_len = 5'(int_len);
+            d.setting.spacing = 3'(spacing);
+            d.setting.partial = 5'(partial);
+            d.setting.wipe = wipe;
+            d.setting.profile = 3'(profile);
             res.dumps.push_back(d);
           end
           ms_cur = (e < l) ? (ms + MS_IN_BIT - 1) % MS_IN_BIT : ms;
@@ -506,6 +518,7 @@ package corr_tb_pkg;
 
       // STORE
       res.store.write = 1;
+      res.store.pending = (e > l);
       res.store.events = ev;
       res.store.state.carr.cycles = cp[63:32];
       res.store.state.carr.frac = cp[31:0];

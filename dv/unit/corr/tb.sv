@@ -76,6 +76,7 @@ module tb;
   int                     n_late;
   int                     n_applied;
   int                     n_behind;
+  int                     n_pending;
   longint                 round_index;
   longint unsigned        gcyc;
   int                     gap_rounds;
@@ -140,6 +141,10 @@ module tb;
     c.param.antenna = 2'(antenna);
     c.param.prn = 6'(prn);
     c.param.start_block = 16'(newest + start_ahead);
+    // Settings that the engine only copies into the dumps
+    c.param.rate_hw = 1'($urandom);
+    c.param.mode_hw = 1'($urandom);
+    c.param.fdma = 4'($urandom);
     c.carr.cycles = 32'($urandom);
     c.carr.frac = $urandom;
     c.rates.carr_rate = cycle_rate(carr_rate_cycles);
@@ -307,6 +312,7 @@ module tb;
     n_late += st.events.rate_late + st.events.mode_late;
     n_applied += st.events.rate_applied + st.events.mode_applied;
     n_behind += st.write && st.state.ctrl.behind;
+    n_pending += st.pending;
   endtask
 
   task automatic step_cycle();
@@ -495,8 +501,8 @@ module tb;
     repeat (300) @(posedge clk);
     $display("stores %0d dumps %0d (short %0d, partial %0d) status %0d latches %0d", n_store,
              n_dump, n_short, n_partial, n_status, n_latch);
-    $display("skips %0d late %0d applied %0d behind-stores %0d rounds %0d", n_skip, n_late,
-             n_applied, n_behind, round_index);
+    $display("skips %0d late %0d applied %0d behind-stores %0d pending-stores %0d rounds %0d",
+             n_skip, n_late, n_applied, n_behind, n_pending, round_index);
     if (exp_store.size() != 0 || exp_dump.size() != 0 || exp_latch.size() != 0) begin
       $error("outputs missing: %0d stores, %0d dumps, %0d latches", exp_store.size(),
              exp_dump.size(), exp_latch.size());
