@@ -165,4 +165,7 @@ Errors
 .. include:: interface/time.rst
 .. include:: interface/records.rst
 .. include:: interface/units.rst
+.. include:: interface/loop.rst
+.. include:: interface/bsync.rst
+.. include:: interface/acq.rst
 .. include:: interface/registers.rst

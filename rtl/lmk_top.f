@@ -19,6 +19,7 @@ rtl/dfe/lmk_dfe_ring.sv
 rtl/cgen/lmk_cgen.sv
 rtl/sched/lmk_sched.sv
 rtl/sched/lmk_sched_bank.sv
+rtl/sched/lmk_sched_clone.sv
 rtl/sched/lmk_sched_host.sv
 rtl/sched/lmk_sched_life.sv
 rtl/sched/lmk_sched_scrub.sv
@@ -27,7 +28,12 @@ rtl/sched/lmk_secded_dec.sv
 rtl/sched/lmk_secded_enc.sv
 rtl/corr/lmk_corr.sv
 rtl/corr/lmk_corr_acc.sv
+rtl/corr/lmk_corr_block.sv
+rtl/corr/lmk_corr_carr.sv
+rtl/corr/lmk_corr_code.sv
 rtl/corr/lmk_corr_lane.sv
+rtl/corr/lmk_corr_nco.sv
+rtl/corr/lmk_corr_stage.sv
 rtl/corr/lmk_corr_step.sv
 rtl/corr/lmk_corr_table.sv
 rtl/corr/lmk_hold_arb.sv
@@ -39,4 +45,31 @@ rtl/rec/lmk_rec_writer.sv
 rtl/csr/lmk_csr.sv
 rtl/csr/lmk_csr_irq.sv
 rtl/csr/lmk_csr_regs.sv
+rtl/csr/lmk_csr_units.sv
+rtl/snap/lmk_snap_pkg.sv
+rtl/snap/lmk_snap_path.sv
+rtl/snap/lmk_snap.sv
+rtl/acq/lmk_acq_pkg.sv
+rtl/acq/lmk_acq_feed.sv
+rtl/acq/lmk_acq_code.sv
+rtl/acq/lmk_acq_array.sv
+rtl/acq/lmk_acq_power.sv
+rtl/acq/lmk_acq.sv
+rtl/loop/lmk_loop_pkg.sv
+rtl/loop/lmk_loop_cordic.sv
+rtl/loop/lmk_loop_mul.sv
+rtl/loop/lmk_loop_queue.sv
+rtl/loop/lmk_loop_front.sv
+rtl/loop/lmk_loop_lock.sv
+rtl/loop/lmk_loop_filter.sv
+rtl/loop/lmk_loop_core.sv
+rtl/loop/lmk_loop.sv
+rtl/bsync/lmk_bsync_pkg.sv
+rtl/bsync/lmk_bsync_fifo.sv
+rtl/bsync/lmk_bsync_search.sv
+rtl/bsync/lmk_bsync_piece.sv
+rtl/bsync/lmk_bsync_soft.sv
+rtl/bsync/lmk_bsync_batch.sv
+rtl/bsync/lmk_bsync_commit.sv
+rtl/bsync/lmk_bsync.sv
 rtl/top/lmk_top.sv

@@ -136,6 +136,19 @@ module lmk_top
   logic                         slot_stop;
   logic        [NUM_SLOT-1:0]   slot_running;
 
+  rate_commit_t  rate_commit;
+  logic          rate_commit_ready;
+  commit_rsp_t   rate_commit_rsp;
+  mode_commit_t  mode_commit;
+  logic          mode_commit_ready;
+  commit_rsp_t   mode_commit_rsp;
+  logic          commit_refused;
+  clone_req_t    clone_req;
+  clone_status_t clone_status;
+  clone_event_t  clone_event;
+  logic          clone_end;
+  logic          sched_init_done;
+
   lmk_sched u_sched (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -152,21 +165,29 @@ module lmk_top
     .slot_clear_i    (slot_clear),
     .cfg_i           (sched_cfg),
     .status_o        (sched_status),
-    .init_done_o     (init_done),
+    .init_done_o     (sched_init_done),
     .overrun_o       (overrun),
     .double_error_o  (double_error),
     .late_o          (late_update),
     .slot_stop_o     (slot_stop),
-    .slot_running_o  (slot_running)
+    .slot_running_o  (slot_running),
+    .rate_commit_i      (rate_commit),
+    .rate_commit_ready_o(rate_commit_ready),
+    .rate_commit_rsp_o  (rate_commit_rsp),
+    .mode_commit_i      (mode_commit),
+    .mode_commit_ready_o(mode_commit_ready),
+    .mode_commit_rsp_o  (mode_commit_rsp),
+    .commit_refused_o   (commit_refused),
+    .clone_i            (clone_req),
+    .clone_status_o     (clone_status),
+    .clone_event_o      (clone_event),
+    .clone_end_o        (clone_end)
   );
 
   // CODE GENERATOR
   cgen_req_t [CGEN_REQ-1:0] cgen_req;
   logic      [CGEN_REQ-1:0] cgen_gnt;
   cgen_rsp_t [CGEN_REQ-1:0] cgen_rsp;
-
-  // The search array takes the last port once it is built.
-  assign cgen_req[CGEN_ACQ_PORT] = '0;
 
   lmk_cgen u_cgen (
     .clk_i (clk_i),
@@ -232,6 +253,118 @@ module lmk_top
     .ready_o(engine_latch_ready),
     .item_o (latch_bus),
     .ready_i(latch_bus_ready)
+  );
+
+  // LOOPS AND BIT SYNCHRONIZATION
+  logic       dump_take;
+  loop_cfg_t  loop_cfg;
+  bsync_cfg_t bsync_cfg;
+  unit_req_t  loop_req;
+  logic       loop_req_ready;
+  unit_rsp_t  loop_rsp;
+  unit_req_t  bsync_req;
+  logic       bsync_req_ready;
+  unit_rsp_t  bsync_rsp;
+  logic       loop_init_done;
+  logic       lock_lost;
+  logic       loop_overflow;
+  rec_t       sync_rec;
+  logic       sync_rec_valid;
+  logic       sync_rec_ready;
+  logic       bsync_init_done;
+  logic       sync_found;
+
+  assign dump_take = dump_bus.valid & dump_bus_ready;
+
+  lmk_loop u_loop (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .dump_i         (dump_bus),
+    .dump_take_i    (dump_take),
+    .clone_i        (clone_event),
+    .cfg_i          (loop_cfg),
+    .commit_o       (rate_commit),
+    .commit_ready_i (rate_commit_ready),
+    .commit_rsp_i   (rate_commit_rsp),
+    .reg_req_i      (loop_req),
+    .reg_req_ready_o(loop_req_ready),
+    .reg_rsp_o      (loop_rsp),
+    .init_done_o    (loop_init_done),
+    .lock_lost_o    (lock_lost),
+    .overflow_o     (loop_overflow)
+  );
+
+  lmk_bsync u_bsync (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .dump_i         (dump_bus),
+    .dump_take_i    (dump_take),
+    .cfg_i          (bsync_cfg),
+    .commit_o       (mode_commit),
+    .commit_ready_i (mode_commit_ready),
+    .commit_rsp_i   (mode_commit_rsp),
+    .rec_o          (sync_rec),
+    .rec_valid_o    (sync_rec_valid),
+    .rec_ready_i    (sync_rec_ready),
+    .reg_req_i      (bsync_req),
+    .reg_req_ready_o(bsync_req_ready),
+    .reg_rsp_o      (bsync_rsp),
+    .init_done_o    (bsync_init_done),
+    .sync_o         (sync_found)
+  );
+
+  assign init_done = sched_init_done & loop_init_done & bsync_init_done;
+
+  // SNAPSHOT AND SEARCH
+  snap_cfg_t             snap_cfg;
+  snap_status_t          snap_status;
+  logic                  snap_done;
+  logic                  snap_busy;
+  acq_cfg_t              acq_cfg;
+  acq_status_t           acq_status;
+  logic                  acq_done;
+  logic                  acq_busy;
+  logic                  snap_rd_req;
+  logic [SNAP_ADDR_W-1:0] snap_rd_addr;
+  logic [63:0]           snap_rd_data;
+  rec_t                  acq_rec;
+  logic                  acq_rec_valid;
+  logic                  acq_rec_ready;
+
+  lmk_snap u_snap (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_n),
+    .time_i    (sched_time),
+    .bus_i     (ring_bus),
+    .cfg_i     (snap_cfg),
+    .status_o  (snap_status),
+    .done_o    (snap_done),
+    .busy_o    (snap_busy),
+    .acq_busy_i(acq_busy),
+    .rd_req_i  (snap_rd_req),
+    .rd_addr_i (snap_rd_addr),
+    .rd_data_o (snap_rd_data)
+  );
+
+  lmk_acq u_acq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cfg_i        (acq_cfg),
+    .snap_cfg_i   (snap_cfg),
+    .snap_status_i(snap_status),
+    .status_o     (acq_status),
+    .done_o       (acq_done),
+    .busy_o       (acq_busy),
+    .snap_busy_i  (snap_busy),
+    .rd_req_o     (snap_rd_req),
+    .rd_addr_o    (snap_rd_addr),
+    .rd_data_i    (snap_rd_data),
+    .cgen_req_o   (cgen_req[CGEN_ACQ_PORT]),
+    .cgen_gnt_i   (cgen_gnt[CGEN_ACQ_PORT]),
+    .cgen_rsp_i   (cgen_rsp[CGEN_ACQ_PORT]),
+    .rec_o        (acq_rec),
+    .rec_valid_o  (acq_rec_valid),
+    .rec_ready_i  (acq_rec_ready)
   );
 
   // TIMEBASE
@@ -301,6 +434,8 @@ module lmk_top
     rec_error[ERR_TIC_SKIPPED - 1] = tic_skipped;
     rec_error[ERR_EVENT_MISSED - 1] = event_missed;
     rec_error[ERR_LATE_UPDATE - 1] = late_update;
+    rec_error[ERR_LOOP_OVERFLOW - 1] = loop_overflow;
+    rec_error[ERR_COMMIT_REFUSED - 1] = commit_refused;
   end
 
   lmk_rec u_rec (
@@ -312,6 +447,13 @@ module lmk_top
     .tbase_valid_i  (tbase_rec_valid),
     .tbase_ready_o  (tbase_rec_ready),
     .error_i        (rec_error),
+    .sync_rec_i     (sync_rec),
+    .sync_valid_i   (sync_rec_valid),
+    .sync_ready_o   (sync_rec_ready),
+    .acq_rec_i      (acq_rec),
+    .acq_valid_i    (acq_rec_valid),
+    .acq_ready_o    (acq_rec_ready),
+    .sample_count_i (sample_count),
     .cfg_i          (rec_cfg),
     .status_o       (rec_status),
     .m_axi_awvalid_o(m_axi_awvalid_o),
@@ -338,15 +480,20 @@ module lmk_top
   );
 
   // REGISTERS AND INTERRUPTS
-  logic [14:0] irq_set;
+  logic [lmk_reg_pkg::IRQ_SOURCES-1:0] irq_set;
 
   always_comb begin
     irq_set = '0;
     irq_set[0] = rec_irq;
     irq_set[1] = tic_closed;
     irq_set[2] = event_tagged;
+    irq_set[3] = acq_done;
     irq_set[4] = late_update;
     irq_set[5] = slot_stop;
+    irq_set[6] = lock_lost;
+    irq_set[15] = snap_done;
+    irq_set[16] = clone_end;
+    irq_set[17] = sync_found;
     irq_set[9] = overrun;
     irq_set[10] = double_error;
     irq_set[11] = axi_error;
@@ -392,6 +539,20 @@ module lmk_top
     .tbase_status_i  (tbase_status),
     .rec_cfg_o       (rec_cfg),
     .rec_status_i    (rec_status),
+    .loop_cfg_o      (loop_cfg),
+    .bsync_cfg_o     (bsync_cfg),
+    .snap_cfg_o      (snap_cfg),
+    .snap_status_i   (snap_status),
+    .acq_cfg_o       (acq_cfg),
+    .acq_status_i    (acq_status),
+    .clone_o         (clone_req),
+    .clone_status_i  (clone_status),
+    .loop_req_o      (loop_req),
+    .loop_req_ready_i(loop_req_ready),
+    .loop_rsp_i      (loop_rsp),
+    .bsync_req_o     (bsync_req),
+    .bsync_req_ready_i(bsync_req_ready),
+    .bsync_rsp_i     (bsync_rsp),
     .irq_set_i       (irq_set),
     .irq_o           (irq_o)
   );
