@@ -412,6 +412,81 @@ def draw(args):
     return 0
 
 
+# RELOCATE
+def write_table(rows):
+    path = os.path.join(ROOT, TABLE)
+    with open(path, "w", newline="") as handle:
+        handle.write(TABLE_NOTE)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def closest_by_context(row, places):
+    """Keep the places whose neighbouring lines match those of the line when its row was drawn."""
+    key = f"{row['id']},{row['file']},{row['line']},"
+    found = subprocess.run(["git", "-C", ROOT, "log", "--format=%H", "-S", key, "--", TABLE],
+                           capture_output=True, text=True)
+    commits = found.stdout.split()
+    if not commits:
+        return places
+    shown = subprocess.run(["git", "-C", ROOT, "show", f"{commits[-1]}:{row['file']}"],
+                           capture_output=True, text=True)
+    if shown.returncode != 0:
+        return places
+    before = shown.stdout.split("\n")
+    index = int(row["line"]) - 1
+
+    def around(lines, at):
+        return [lines[at + step].strip() if 0 <= at + step < len(lines) else None
+                for step in (-3, -2, -1, 1, 2, 3)]
+
+    wanted = around(before, index)
+    scored = []
+    for path, number in places:
+        lines = open(os.path.join(ROOT, path)).read().split("\n")
+        scored.append((sum(a == b for a, b in zip(wanted, around(lines, number - 1))), path, number))
+    best = max(score for score, _, _ in scored)
+    return [(path, number) for score, path, number in scored if score == best and best > 0]
+
+
+def relocate(args):
+    """Follow lines that moved. A line found once in its unit gets its new place, and a row whose
+    line is gone leaves the table."""
+    kept = []
+    for row in read_table():
+        path = os.path.join(ROOT, row["file"])
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index].strip() == row["old"]:
+            kept.append(row)
+            continue
+        places = []
+        folder = os.path.join(ROOT, "rtl", row["unit"])
+        for name in sorted(os.listdir(folder)) if os.path.isdir(folder) else []:
+            if not name.endswith(".sv"):
+                continue
+            text = open(os.path.join(folder, name)).read().split("\n")
+            places += [(os.path.join("rtl", row["unit"], name), number + 1)
+                       for number, line in enumerate(text) if line.strip() == row["old"]]
+        if len(places) > 1:
+            places = closest_by_context(row, places)
+        if len(places) > 1:
+            places = [place for place in places if place[0] == row["file"]] or places
+        if len(places) == 1:
+            print(f"row {row['id']}: {row['file']}:{row['line']} moved to {places[0][0]}:{places[0][1]}")
+            row["file"], row["line"] = places[0][0], str(places[0][1])
+            kept.append(row)
+        elif places:
+            print(f"row {row['id']}: line found {len(places)} times, kept at {row['file']}:{row['line']}")
+            kept.append(row)
+        else:
+            print(f"row {row['id']}: line gone, row leaves the table")
+    if not args.dry_run:
+        write_table(kept)
+    return 0
+
+
 # RUN
 def copy_tree(destination):
     def ignore(folder, names):
@@ -555,6 +630,8 @@ def main():
     draw_parser.add_argument("--count", type=int, help="add this many rows to each given unit")
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows instead of appending")
     draw_parser.add_argument("--kind", choices=("control", "datapath"), help="draw only lines of this kind")
+    relocate_parser = commands.add_parser("relocate", help="follow lines that moved, drop rows whose line is gone")
+    relocate_parser.add_argument("--dry-run", action="store_true", help="report without writing")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--unit", nargs="+", action="extend", choices=UNITS, default=[])
     run_parser.add_argument("--id", nargs="+", action="extend", default=[])
@@ -566,6 +643,8 @@ def main():
         if args.count and not args.unit:
             parser.error("--count needs --unit")
         return draw(args)
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 
