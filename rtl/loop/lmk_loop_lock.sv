@@ -33,6 +33,8 @@ module lmk_loop_lock
   logic        [POWER_W-1:0] power_q_raw_q;
   logic        [POWER_W-1:0] power_i_new_q;
   logic        [POWER_W-1:0] power_q_new_q;
+  logic        [POWER_W-1:0] power_i_old_q;  // local copies of the slot's averages
+  logic        [POWER_W-1:0] power_q_old_q;
   logic signed [POWER_W+1:0] diff_i_q;
   logic signed [POWER_W+1:0] diff_q_q;
   logic        [POWER_W-1:0] power_i_avg_q;
@@ -81,17 +83,21 @@ module lmk_loop_lock
     if (active_i) begin
       if (at_cycle(cycle_i, 13)) power_i_raw_q <= POWER_W'(product_i);
       if (at_cycle(cycle_i, 14)) power_q_raw_q <= POWER_W'(product_i);
+      // The slot's averages are copied next to the subtractors first, because the state register
+      // that holds them is far away and drives most of the core.
       if (at_cycle(cycle_i, 15)) begin
         power_i_new_q <= power_i_raw_q << (prompt_shift_i << 1);
         power_q_new_q <= power_q_raw_q << (prompt_shift_i << 1);
+        power_i_old_q <= power_i_i;
+        power_q_old_q <= power_q_i;
       end
       if (at_cycle(cycle_i, 16)) begin
-        diff_i_q <= $signed({2'b00, power_i_new_q}) - $signed({2'b00, power_i_i});
-        diff_q_q <= $signed({2'b00, power_q_new_q}) - $signed({2'b00, power_q_i});
+        diff_i_q <= $signed({2'b00, power_i_new_q}) - $signed({2'b00, power_i_old_q});
+        diff_q_q <= $signed({2'b00, power_q_new_q}) - $signed({2'b00, power_q_old_q});
       end
       if (at_cycle(cycle_i, 17)) begin
-        power_i_avg_q <= seed_i ? power_i_new_q : average(power_i_i, diff_i_q, avg_count_i);
-        power_q_avg_q <= seed_i ? power_q_new_q : average(power_q_i, diff_q_q, avg_count_i);
+        power_i_avg_q <= seed_i ? power_i_new_q : average(power_i_old_q, diff_i_q, avg_count_i);
+        power_q_avg_q <= seed_i ? power_q_new_q : average(power_q_old_q, diff_q_q, avg_count_i);
         if (seed_i) begin
           avg_count_q <= '0;
         end else if (avg_count_i < AVG_COUNT_W'(AVG_SHIFT)) begin
