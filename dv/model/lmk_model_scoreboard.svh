@@ -51,6 +51,8 @@ class lmk_model_scoreboard;
     lmk_model_rec by_slot[NUM_SLOT][$];
     lmk_model_rec by_meas[NUM_SLOT][$];
     lmk_model_rec tic_records[$];
+    lmk_model_rec by_symbols[NUM_SLOT][$];
+    int unsigned refused_pulses = 0;
 
     // SEQUENCE
     foreach (observed[o]) begin
@@ -74,8 +76,13 @@ class lmk_model_scoreboard;
           else report($sformatf("MEAS record with slot %0d", rec.slot));
         end
         REC_TIC: tic_records.push_back(rec);
+        REC_SYMBOLS: begin
+          if (rec.slot < NUM_SLOT) by_symbols[rec.slot].push_back(rec);
+          else report($sformatf("SYMBOLS record with slot %0d", rec.slot));
+        end
         REC_ERROR: begin
-          if (!(allow_late_errors && rec.aux == ERR_LATE_UPDATE))
+          if (rec.aux == ERR_COMMIT_REFUSED) refused_pulses += rec.word[0];
+          else if (!(allow_late_errors && rec.aux == ERR_LATE_UPDATE))
             report($sformatf("unexpected error record: %s", rec.describe()));
         end
         default: report($sformatf("unexpected record: %s", rec.describe()));
@@ -86,6 +93,11 @@ class lmk_model_scoreboard;
       compare_stream($sformatf("slot %0d measurements", s), model.expect_meas[s], by_meas[s], settle);
     end
     compare_stream("TIC", model.expect_tic, tic_records, settle);
+    for (int s = 0; s < NUM_SLOT; s++)
+      compare_stream($sformatf("slot %0d symbols", s), model.bsync.expect_sym[s], by_symbols[s], settle);
+    if (refused_pulses != model.hw_refused)
+      report($sformatf("error records report %0d refused hardware commits, the model %0d",
+                       refused_pulses, model.hw_refused));
   endfunction
 
 endclass

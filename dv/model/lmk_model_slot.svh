@@ -11,6 +11,33 @@ typedef struct {
   bit [1:0]        source;    // bit 0 periodic, bit 1 requested
 } lmk_model_tic_t;
 
+// A dump or status record as the loops and bit synchronization see it on the dump bus
+typedef struct {
+  bit              status;
+  int unsigned     slot;
+  bit [3:0]        generation;
+  bit              band;
+  bit [31:0]       epoch;
+  bit [47:0]       sample_time;
+  int unsigned     int_len;          // of the integration that ended
+  int unsigned     profile;
+  bit              first;
+  bit              invalid;
+  bit              partial_valid;
+  bit [31:0]       carr_rate;
+  bit [31:0]       code_rate;
+  int              total[6];
+  int              part[6];
+  bit              rate_hw;          // setting fields from here on
+  bit              mode_hw;
+  int              fdma;
+  int unsigned     ms_in_bit;
+  int unsigned     set_int_len;
+  int unsigned     spacing;
+  bit              wipe;
+  longint unsigned cycle;
+} lmk_model_dump_t;
+
 class lmk_model_slot;
 
   int unsigned     index;

@@ -1,3 +1,6 @@
+typedef class lmk_model_loop;
+typedef class lmk_model_bsync;
+
 typedef struct {
   longint unsigned start;
   longint          glo_block;
@@ -21,6 +24,17 @@ typedef struct {
   longint unsigned round_start;
 } lmk_model_outcome_t;
 
+// A commit of the loops or bit synchronization, checked by the scheduler when it arrives
+typedef struct {
+  int unsigned     slot;
+  bit              rate;
+  bit [3:0]        generation;
+  ctx_rate_a_t     rate_a;
+  ctx_rate_b_t     rate_b;
+  ctx_mode_t       mode;
+  longint unsigned cycle;
+} lmk_model_hw_commit_t;
+
 typedef struct {
   lmk_model_tic_t  tic;
   longint unsigned due_cycle;
@@ -38,6 +52,7 @@ class lmk_model_track;
   lmk_model_done_t  glo_done[$];
   lmk_model_done_t  gps_done[$];
   lmk_model_tic_state_t tics[$];
+  int               open_round;        // first round with phases left to process
 
   // Cycles from a front-end pin to the front end's strobe input. The top level may register the
   // inputs, which shifts every round and so the copy cycle seen from the testbench.
@@ -59,11 +74,23 @@ class lmk_model_track;
   lmk_model_rec     expect_meas[NUM_SLOT][$];
   lmk_model_rec     expect_tic[$];
 
+  // LOOPS AND BIT SYNCHRONIZATION
+  lmk_model_loop    loop;
+  lmk_model_bsync   bsync;
+  int unsigned      loop_latency = 400;     // cycles the loops spend on one dump
+  int unsigned      bsync_latency = 16;     // cycles from a dump to its mode commit
+  longint unsigned  loop_free;              // cycle the loops finish the dumps taken so far
+  lmk_model_hw_commit_t hw_queue[$];
+  int unsigned      hw_refused;             // hardware commits the scheduler refuses
+  longint unsigned  phase_id;               // round and phase being processed
+
   static int        rot_cos[32];
   static int        rot_sin[32];
 
   function new();
     foreach (dfe[a]) dfe[a] = new();
+    loop = new();
+    bsync = new();
     foreach (slots[s]) slots[s] = new(s);
     for (int k = 0; k < 32; k++) begin
       rot_cos[k] = round_away(6.0 * $cos(2.0 * 3.14159265358979323846 * k / 32.0));
@@ -113,15 +140,22 @@ class lmk_model_track;
     lmk_model_round_t round;
     round.phases_done = 0;
     round.start = done_cycle + 1;
+    // A round takes the newest block on its first cycle. The previous block is passed over when
+    // no round starts from its completion up to the cycle before this one, which includes a
+    // completion on the first cycle of the round that was begun for it.
+    if (glo_done.size() > 1) begin
+      longint unsigned previous = glo_done[glo_done.size() - 2].cycle;
+      bit taken = 0;
+      for (int r = rounds.size() - 1; r >= 0 && rounds[r].start + ROUND_CYCLES > previous; r--)
+        if (rounds[r].start >= previous && rounds[r].start < done_cycle) taken = 1;
+      if (!taken) begin
+        overruns++;
+        overrun_cycles.push_back(done_cycle);
+      end
+    end
     if (rounds.size() > 0) begin
       longint unsigned last_end = rounds[$].start + ROUND_CYCLES;
       if (last_end > done_cycle + 1) begin
-        // The newest round takes its block on its first cycle, so a completion up to that cycle
-        // passes over the block the round was begun for.
-        if (rounds[$].start >= done_cycle) begin
-          overruns++;
-          overrun_cycles.push_back(done_cycle);
-        end
         if (rounds[$].start > done_cycle) return;
         waits++;
         round.start = last_end;
@@ -131,13 +165,12 @@ class lmk_model_track;
   endfunction
 
   function longint newest(band_e band, longint unsigned cycle);
-    longint block = -1;
     if (band == BAND_GLO) begin
-      foreach (glo_done[d]) if (glo_done[d].cycle <= cycle) block = glo_done[d].block;
+      for (int d = glo_done.size() - 1; d >= 0; d--) if (glo_done[d].cycle <= cycle) return glo_done[d].block;
     end else begin
-      foreach (gps_done[d]) if (gps_done[d].cycle <= cycle) block = gps_done[d].block;
+      for (int d = gps_done.size() - 1; d >= 0; d--) if (gps_done[d].cycle <= cycle) return gps_done[d].block;
     end
-    return block;
+    return -1;
   endfunction
 
   function longint unsigned load_cycle(int r, int p);
@@ -156,16 +189,19 @@ class lmk_model_track;
   // Processes every slot whose load lies before the given cycle and whose block is known.
   function void advance(longint unsigned cycle);
     now = cycle;
-    foreach (rounds[r]) begin
+    for (int r = open_round; r < rounds.size(); r++) begin
       if (rounds[r].start > cycle + 64) break;
       while (rounds[r].phases_done < NUM_PHASE) begin
         int p = rounds[r].phases_done;
         if (load_cycle(r, p) >= cycle || rounds[r].start > cycle) break;
+        resolve_commits(load_cycle(r, p));
         process_phase(r, p);
         rounds[r].phases_done++;
       end
       if (rounds[r].phases_done < NUM_PHASE) break;
+      open_round = r + 1;
     end
+    resolve_commits(cycle);
     close_tics(cycle);
   endfunction
 
@@ -176,11 +212,12 @@ class lmk_model_track;
       rounds[r].gps_block = newest(BAND_GPS, rounds[r].start);
       rounds[r].gps_valid = rounds[r].gps_block >= 0;
     end
+    phase_id = rounds[r].start * NUM_PHASE + p;
     for (int e = 0; e < NUM_ENGINE; e++) process_slot(p * NUM_ENGINE + e, r, p, load);
   endfunction
 
   // SLOT LIFECYCLE AT THE LOAD
-  function void process_slot(int s, int r, int p, longint unsigned load);
+  virtual function void process_slot(int s, int r, int p, longint unsigned load);
     lmk_model_slot slot = slots[s];
     longint unsigned phase_start = rounds[r].start + p * PHASE_CYCLES;
     longint unsigned done = phase_start + PHASE_CYCLES;
@@ -199,7 +236,7 @@ class lmk_model_track;
       slot.disable_cycle = -1;
       slot.state = SLOT_IDLE;
       slot.stop_cycle = load;
-      expect_slot[s].push_back(slot.status_record(STATUS_DISABLED, block, done));
+      push_status(slot, slot.status_record(STATUS_DISABLED, block, done));
       return;
     end
     if (!valid) return;
@@ -211,7 +248,7 @@ class lmk_model_track;
         slot.state = SLOT_IDLE;
         slot.start_missed = 1;
         slot.stop_cycle = load;
-        expect_slot[s].push_back(slot.status_record(STATUS_START_MISSED, block, done));
+        push_status(slot, slot.status_record(STATUS_START_MISSED, block, done));
         return;
       end
       slot.state = SLOT_RUNNING;
@@ -231,7 +268,7 @@ class lmk_model_track;
       slot.state = SLOT_FAULTED;
       slot.resync = 1;
       slot.stop_cycle = load;
-      expect_slot[s].push_back(slot.status_record(STATUS_RESYNC_LOST, block, done));
+      push_status(slot, slot.status_record(STATUS_RESYNC_LOST, block, done));
       return;
     end
     run_block(slot, r, block, delta, phase_start);
@@ -281,8 +318,8 @@ class lmk_model_track;
   endfunction
 
   // BLOCK PROCESSING
-  function void run_block(lmk_model_slot slot, int r, longint block, longint skipped,
-                          longint unsigned phase_start);
+  virtual function void run_block(lmk_model_slot slot, int r, longint block, longint skipped,
+                                  longint unsigned phase_start);
     lmk_model_commit_t rate_c;
     lmk_model_commit_t mode_c;
     bit rate_req;
@@ -346,6 +383,8 @@ class lmk_model_track;
       bit was_started = slot.started;
       lmk_model_rec dump = null;
       bit dump_short = 0;
+      int unsigned ended_len = slot.int_len;
+      int unsigned epoch_ms = slot.ms_in_bit;
 
       // EPOCH TEST
       if ($signed(slot.epoch - slot.last_raised) > 0) begin
@@ -353,6 +392,8 @@ class lmk_model_track;
         slot.last_raised = slot.epoch;
         slot.ms_in_bit = (slot.ms_in_bit + 1) % MS_IN_BIT;
       end
+      epoch_ms = slot.ms_in_bit;
+      ended_len = slot.int_len;
 
       // DUMP AND PARTIAL
       if (epoch_sample) begin
@@ -403,7 +444,7 @@ class lmk_model_track;
           note_outcome(slot, 1, rate_c, 0, r);
           rate_pending = 0;
         end
-        if (dump != null) finish_dump(slot, dump, dump_short, done);
+        if (dump != null) finish_dump(slot, dump, dump_short, done, ended_len, epoch_ms);
       end
 
       // MEASUREMENT LATCH
@@ -463,7 +504,7 @@ class lmk_model_track;
   // Fields that the dump takes after the updates of its sample. The profile is that of the
   // integration that ended, so form_dump takes it.
   function void finish_dump(lmk_model_slot slot, lmk_model_rec rec, bit short_int,
-                            longint unsigned done);
+                            longint unsigned done, int unsigned ended_len, int unsigned epoch_ms);
     rec.flags[DUMP_F_SHORT] = short_int;
     rec.flags[DUMP_F_RATE_APPLIED] = slot.rate_applied;
     rec.flags[DUMP_F_MODE_APPLIED] = slot.mode_applied;
@@ -473,6 +514,104 @@ class lmk_model_track;
     rec.rates = {slot.code_rate, slot.carr_rate};
     rec.epoch = slot.last_raised;
     expect_slot[slot.index].push_back(rec);
+    units_take(slot, rec, 0, ended_len, epoch_ms, done);
+  endfunction
+
+  function void push_status(lmk_model_slot slot, lmk_model_rec rec);
+    expect_slot[slot.index].push_back(rec);
+    units_take(slot, rec, 1, 0, 0, rec.cycle);
+  endfunction
+
+  // The dump as the loops and bit synchronization take it, and the commits they answer with
+  function void units_take(lmk_model_slot slot, lmk_model_rec rec, bit status, int unsigned ended_len,
+                           int unsigned epoch_ms, longint unsigned done);
+    lmk_model_dump_t dump;
+    ctx_param_t param = slot.word[CTX_PARAM];
+    ctx_rate_a_t rate_a;
+    ctx_rate_b_t rate_b;
+    ctx_mode_t mode;
+    dump = '{default: 0, total: '{0, 0, 0, 0, 0, 0}, part: '{0, 0, 0, 0, 0, 0}};
+    dump.status = status;
+    dump.slot = slot.index;
+    dump.generation = slot.generation;
+    dump.band = slot.band;
+    dump.epoch = status ? slot.epoch : slot.last_raised;
+    dump.sample_time = rec.sample_time;
+    dump.cycle = done;
+    if (!status) begin
+      dump.int_len = ended_len;
+      dump.profile = rec.flags[DUMP_F_PROFILE_LO +: PROFILE_W];
+      dump.first = rec.flags[DUMP_F_FIRST];
+      dump.invalid = rec.flags[DUMP_F_INVALID];
+      dump.partial_valid = rec.flags[DUMP_F_PARTIAL];
+      dump.carr_rate = slot.carr_rate;
+      dump.code_rate = slot.code_rate;
+      for (int c = 0; c < 6; c++) begin
+        dump.total[c] = int'(rec.word[c]);
+        dump.part[c] = int'(rec.word[6 + c]);
+      end
+      dump.rate_hw = param.rate_hw;
+      dump.mode_hw = param.mode_hw;
+      dump.fdma = int'(param.fdma);
+      dump.ms_in_bit = epoch_ms;
+      dump.set_int_len = slot.int_len;
+      dump.spacing = slot.spacing;
+      dump.wipe = slot.wipe;
+    end
+
+    // The loops serve their queue in order at a fixed time per dump
+    loop_free = (loop_free > done ? loop_free : done) + loop_latency;
+    if (loop.take(dump, rate_a, rate_b)) queue_commit(slot.index, 1, dump.generation, rate_a, rate_b, '0, loop_free);
+    if (bsync.take(dump, phase_id, mode)) queue_commit(slot.index, 0, dump.generation, '0, '0, mode,
+                                                       done + bsync_latency);
+  endfunction
+
+  function void queue_commit(int unsigned slot, bit rate, bit [3:0] generation, ctx_rate_a_t rate_a,
+                             ctx_rate_b_t rate_b, ctx_mode_t mode, longint unsigned cycle);
+    lmk_model_hw_commit_t entry;
+    entry.slot = slot;
+    entry.rate = rate;
+    entry.generation = generation;
+    entry.rate_a = rate_a;
+    entry.rate_b = rate_b;
+    entry.mode = mode;
+    entry.cycle = cycle;
+    hw_queue.push_back(entry);
+  endfunction
+
+  // Hands the hardware commits that have arrived by the given cycle to the scheduler, oldest first
+  function void resolve_commits(longint unsigned cycle);
+    forever begin
+      int pick = -1;
+      lmk_model_hw_commit_t entry;
+      foreach (hw_queue[q])
+        if (hw_queue[q].cycle <= cycle && (pick < 0 || hw_queue[q].cycle < hw_queue[pick].cycle)) pick = q;
+      if (pick < 0) break;
+      entry = hw_queue[pick];
+      hw_queue.delete(pick);
+      if (hw_commit_ok(slots[entry.slot], entry.rate, entry.generation)) begin
+        if (entry.rate) commit_rate(entry.slot, entry.rate_a, entry.rate_b, entry.cycle);
+        else begin
+          commit_mode(entry.slot, entry.mode, entry.cycle);
+          bsync.answer(entry.slot, 1);
+        end
+      end else begin
+        hw_refused++;
+        if (entry.rate) loop.refused(entry.slot);
+        else bsync.answer(entry.slot, 0);
+      end
+    end
+  endfunction
+
+  // The scheduler's checks of a hardware commit, made when the dump leaves the engine
+  function bit hw_commit_ok(lmk_model_slot slot, bit rate, bit [3:0] generation);
+    bit req;
+    if (slot.state != SLOT_ARMED && slot.state != SLOT_RUNNING) return 0;
+    if (slot.generation != generation) return 0;
+    if (rate && !slot.rate_hw) return 0;
+    if (!rate && !slot.mode_hw) return 0;
+    req = rate ? slot.rate_commits.size() % 2 : slot.mode_commits.size() % 2;
+    return req == (rate ? slot.rate_applied : slot.mode_applied);
   endfunction
 
   function void correlate(lmk_model_slot slot, iq_t s);

@@ -50,8 +50,16 @@ class lmk_codes;
     return glo_table[chip];
   endfunction
 
-  // 30-bit time mark from 1 + x^3 + x^5, first transmitted bit first
+  // Time mark of the GLONASS string, first bit sent first, as printed in the reference thesis on
+  // the multi-antenna GPS/GLONASS receiver, section 2.3.5.2
+  static const bit [29:0] TIME_MARK = 30'b111110001101110101000010010110;
+
   static function bit time_mark(int index);
+    return TIME_MARK[29 - index];
+  endfunction
+
+  // The same bits from 1 + x^3 + x^5 started from all ones, to check the typed constant
+  static function bit time_mark_lfsr(int index);
     bit [5:1] r = '1;
     bit out;
     for (int k = 0; k <= index; k++) begin
@@ -78,6 +86,8 @@ class lmk_sat;
   real             off_axis = 1.5708;  // angle from the roll axis, rad
   bit              data_on = 1'b1;
   int unsigned     data_seed = 1;
+  real             step_time = -1.0;  // s, start of an acceleration step, off when negative
+  real             step_accel;        // m/s^2 along the line of sight, toward the satellite
 
   function real carrier_hz();
     return glonass ? 1602.0e6 + 0.5625e6 * channel : 1575.42e6;
@@ -91,12 +101,21 @@ class lmk_sat;
     return glonass ? 511 : 1023;
   endfunction
 
+  // Doppler rate of the acceleration step, Hz/s
+  function real step_rate();
+    return step_accel * carrier_hz() / 299792458.0;
+  endfunction
+
   function real doppler_cycles(real t);
-    return doppler * t + doppler_rate * t * t / 2.0 + doppler_accel * t * t * t / 6.0;
+    real cycles = doppler * t + doppler_rate * t * t / 2.0 + doppler_accel * t * t * t / 6.0;
+    if (step_time >= 0.0 && t > step_time) cycles += step_rate() * (t - step_time) ** 2 / 2.0;
+    return cycles;
   endfunction
 
   function real doppler_at(real t);
-    return doppler + doppler_rate * t + doppler_accel * t * t / 2.0;
+    real hz = doppler + doppler_rate * t + doppler_accel * t * t / 2.0;
+    if (step_time >= 0.0 && t > step_time) hz += step_rate() * (t - step_time);
+    return hz;
   endfunction
 
   function real code_at(real t);
@@ -129,19 +148,28 @@ class lmk_sat;
     if (chip >= code_len()) chip = code_len() - 1;
     if (chip < 0) chip = 0;
     code = glonass ? lmk_codes::glo(chip) : lmk_codes::ca(prn, chip);
-    data = 1'b0;
-    if (data_on) begin
-      if (!glonass) begin
-        data = hash_bit(data_seed, longint'($floor(real'(epoch) / 20.0)));
-      end else begin
-        longint symbol = longint'($floor(real'(epoch) / 10.0));
-        longint in_string = symbol % 200;
-        if (in_string < 0) in_string += 200;
-        if (in_string >= 170) data = lmk_codes::time_mark(int'(in_string - 170));
-        else data = hash_bit(data_seed, (symbol - in_string) / 2 + in_string / 2) ^ in_string[0];
-      end
-    end
-    return code ^ data;
+    return code ^ data_at(epoch);
+  endfunction
+
+  // Data sign in code epoch n, true for -1. A GPS bit spans 20 epochs. A GLONASS string is 200
+  // symbols of 10 ms: 170 symbols of Manchester-coded bits, then the time mark without meander.
+  function bit data_at(longint epoch);
+    longint symbol;
+    longint in_string;
+    if (!data_on) return 1'b0;
+    if (!glonass) return hash_bit(data_seed, longint'($floor(real'(epoch) / 20.0)));
+    symbol = longint'($floor(real'(epoch) / 10.0));
+    in_string = symbol % 200;
+    if (in_string < 0) in_string += 200;
+    if (in_string >= 170) return lmk_codes::time_mark(int'(in_string - 170));
+    return hash_bit(data_seed, (symbol - in_string) / 2 + in_string / 2) ^ in_string[0];
+  endfunction
+
+  // First epoch of the time mark at or after the given epoch
+  function longint time_mark_epoch(longint epoch);
+    longint start = epoch - ((epoch % 2000) + 2000) % 2000 + 1700;
+    if (start < epoch) start += 2000;
+    return start;
   endfunction
 endclass
 

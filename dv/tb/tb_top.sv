@@ -84,7 +84,10 @@ module tb_top;
         found = 1'b0;
         if (name.substr(0, 3) == "sys_") lmk_sys_tests::run(name, env, found);
 `ifndef LMK_NO_TRACK
-        else if (name.substr(0, 5) == "track_") lmk_track_tests::run(name, env, found);
+        else if (name.substr(0, 5) == "track_") begin
+          lmk_track_tests::run(name, env, found);
+          if (!found) lmk_loop_tests::run(name, env, found);
+        end
         else if (name.substr(0, 4) == "loop_") lmk_loop_tests::run(name, env, found);
         else if (name.substr(0, 3) == "acq_") lmk_acq_tests::run(name, env, found);
 `endif
