@@ -24,8 +24,9 @@ module lmk_sched_check
 
   // ROUND MODEL
   // A round starts on the cycle after a GLONASS block completes with no round running, or on the
-  // cycle after the running round ends when a block completed during it. An overrun is due only
-  // when a block completes while an earlier one still waits, because that one is never replayed.
+  // cycle after the running round ends when a block completed during it. An overrun is due when
+  // a block completes before any round start has taken the previous block, which is then never
+  // replayed. A round start takes a block that completes in the same cycle.
   logic               active_q;
   logic [ROUND_W-1:0] round_q;
   logic               pending_q;  // a completed block waits for its round
@@ -33,6 +34,8 @@ module lmk_sched_check
   logic               start_due;
   logic               start_due_q;
   logic               overrun_due_q;
+  logic               have_block_q;  // a block has completed since reset
+  logic               taken_q;  // a round start has taken the newest block
 
   assign round_end = active_q && (round_q == LAST_CYCLE);
   assign start_due = (glo_done_i && (!active_q || round_end)) || (pending_q && round_end);
@@ -44,9 +47,17 @@ module lmk_sched_check
       pending_q     <= 1'b0;
       start_due_q   <= 1'b0;
       overrun_due_q <= 1'b0;
+      have_block_q  <= 1'b0;
+      taken_q       <= 1'b0;
     end else begin
       start_due_q   <= start_due;
-      overrun_due_q <= glo_done_i && pending_q;
+      overrun_due_q <= glo_done_i && have_block_q && !taken_q;
+      if (glo_done_i) begin
+        have_block_q <= 1'b1;
+        taken_q      <= start_due_q;
+      end else if (start_due_q) begin
+        taken_q <= 1'b1;
+      end
       if (start_due) begin
         active_q  <= 1'b1;
         round_q   <= '0;

@@ -152,6 +152,8 @@ module lmk_sched_formal
   `LMK_PROVE(p_lemma_active, u_seq.active_q == u_check.active_q, clk_i, rst_ni)
   `LMK_PROVE(p_lemma_round, u_seq.round_q == (u_check.active_q ? round : LAST_CYCLE), clk_i, rst_ni)
   `LMK_PROVE(p_lemma_pending, u_seq.pending_q == u_check.pending_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_unreplayed, u_seq.unreplayed_q == (u_check.have_block_q && !u_check.taken_q),
+             clk_i, rst_ni)
   `LMK_PROVE(p_lemma_init, u_seq.init_q == (u_check.init_count_q != 6'd32), clk_i, rst_ni)
   `LMK_PROVE(p_lemma_init_addr, !u_seq.init_q || (u_seq.init_addr_q == u_check.init_count_q[4:0]),
              clk_i, rst_ni)

@@ -27,7 +27,7 @@ slot_clear_i           in     clears sticky flags of one slot (write one to clea
 cfg_i                  in     scrubber enable and interval
 status_o               out    newest blocks, init_done and the four saturating counters
 init_done_o            out    context memory initialized
-overrun_o              out    a GLONASS block completed while an earlier one waited (pulse)
+overrun_o              out    a GLONASS block was passed over (pulse)
 double_error_o         out    at least one slot was faulted by a double-bit error (pulse)
 late_o                 out    at least one late update was reported (pulse)
 slot_stop_o            out    a slot stopped on a missed start or a lost resync (pulse)
@@ -63,9 +63,13 @@ time_o carries the phase (round cycle div 64) and the cycle in the phase on ever
 A round runs for 256 cycles.
 A glo_done_i on round cycle 255 starts the next round directly.
 A glo_done_i on cycles 0 to 254 of a running round waits, and the next round starts on the cycle after cycle 255.
-That alone is no overrun, so rounds that a strobe burst has shifted against the blocks run on back to back without one.
-A glo_done_i while an earlier one waits, on any cycle up to 255, is an overrun, because the earlier block is never replayed: overrun_o pulses on the next cycle and the overrun counter increments.
-Several pulses within one round start one round, and all but the first count.
+Several pulses within one round start one round.
+
+An overrun is counted for every GLONASS block that no round replays.
+The rings take their newest block on round cycle 0, a block whose glo_done_i is high in that cycle included, so a glo_done_i is an overrun when no round cycle 0 has fallen from the cycle of the previous glo_done_i up to the cycle before this one.
+A glo_done_i on cycle 0 of the round begun for a waiting block thus passes over that block, unless the waiting block's glo_done_i was on cycle 0 of the round before, which replayed it, and a second glo_done_i in a round passes over nothing when the first was on cycle 0.
+overrun_o pulses on the cycle after the glo_done_i of an overrun, and the overrun counter increments.
+Waiting alone is no overrun, so rounds that a strobe burst has shifted against the blocks run on back to back without one.
 
 Between rounds time_o rests at phase 3, cycle 63 with round_start low.
 Units must therefore act on a cycle value only when it follows the previous cycle of the round (or use round_start), because the resting value can last any number of cycles.
@@ -300,7 +304,7 @@ Counter        Counts
 corrected      corrected words found by loads, host reads or writes, arms and the scrubber
 uncorrected    double-bit errors found on a slot that was not faulted yet
 late           late events, rate and mode counted separately
-overruns       glo_done_i pulses while an earlier one waited
+overruns       GLONASS blocks passed over
 =============  ===============================================================
 
 A double-bit error found on a slot that is already faulted is not counted again, so uncorrected counts slots faulted by double errors.
@@ -329,11 +333,12 @@ The following properties are written as concurrent assertions for simulation and
 Verification
 ------------
 
-The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles, later moves it into the round so that every round starts late, and adds pulses within single rounds.
+The unit testbench (dv/unit/sched) drives glo_done_i every 256 cycles, later moves it into the round so that every round starts late and then onto cycle 0 of the round begun for the waiting block, and adds pulses within single rounds.
 It plays the twelve engines with a model that answers every load with a store, and drives host requests, both hardware commit ports and clone requests.
 It checks every cycle of time_o, every load (timing, slot, lifecycle fields, copy bits and all eight words), every response and the status of all slots against its own model written from this section, and it checks the counters and the whole memory image at the end of each test.
 Errors are planted in the bank flops through hierarchical references.
 The tests cover initialization from a random state, host write and read round trips, each arm refusal, commit refusals, commits answered on round cycles 189 and 190, single-bit errors found by a load, a host read and the scrubber, double-bit faults with their report, disable, missed start, lost resync, late updates, the scrubber skipping held state words, host half writes to idle slots competing with a scrubber at a short interval, load write-backs and store drains in the same banks, shifted rounds with no overrun, and one or two overruns in a round, including a pulse on cycle 255 while another waits.
+They also cover a pulse on cycle 0 of the round begun for a waiting block, pulses on cycle 0 of every following round, which pass over nothing because each round before replayed the waiting block, and second pulses, also on cycle 255, after a pulse on cycle 0.
 For hardware commits they cover each refusal on both ports (generation, idle slot, pending channel, host-owned channel) and a slot number past 47 on the rate port, a host commit into an owned channel, the host and both ports requesting in the same cycle, and rate commits answered on round cycles 189 and 190 beside competing requests.
 For the clone they cover every rejection, an idle source, capture at the next write-back, postponement by a pending epoch and by an advance that reaches the epoch exactly, a one-chip borrow and carry with the ms-in-bit wrapping, a source with behind set, a clone of a cloned GPS slot, the reserved target, a start while busy, a target with its fault record due, a source disabled or faulted before the capture, and the event's fields and timing.
 One case of the abort rule is not produced by the testbench: a source faulted, on the edge that accepts its store, by a read that began just before the store. The clone must then still capture that store, and nothing checks that it does.

@@ -17,7 +17,9 @@ Rounds and phases
 
 A round is 256 cycles. Cycle 0 of a round is the cycle in which the scheduler sees the completion of a GLONASS block (the exact cycle relative to the master strobe is given in the front-end section).
 If a GLONASS block completes while a round is running, the block waits, and the next round starts on the cycle after the running one ends.
-A ring overrun is counted, and the error interrupt raised, when a GLONASS block completes while an earlier completed block is still waiting for its round, because the earlier block will never be replayed.
+A ring overrun is counted, and the error interrupt raised, for every GLONASS block that no round replays.
+The rings take their newest block on cycle 0 of a round, a block completing in that cycle included, so a block is passed over when no round starts from the cycle of its completion up to the cycle before the next block completes.
+A block completing on cycle 0 of the round begun for a waiting block thus passes over that block, unless the waiting block completed on cycle 0 of the round before, which replayed it, and a second block completing in a round passes over nothing when the first completed on cycle 0.
 A strobe burst can therefore shift the rounds against the block completions for good without any overrun, as long as no block is passed over.
 
 If no GLONASS block has completed when a round ends, the round timing rests on cycle 63 of phase 3 until the next round starts, and nothing is replayed meanwhile.

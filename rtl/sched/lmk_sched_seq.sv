@@ -26,11 +26,14 @@ module lmk_sched_seq
   logic                   started_q;  // at least one round has started
   logic                   pending_q;  // a completed block waits for the round's end
   logic                   pending_d;
+  logic                   unreplayed_q;  // no round start has taken the newest block yet
+  logic                   unreplayed_d;
   logic                   overrun_q;
   logic                   overrun_d;
   logic                   init_q;
   logic [BANK_ADDR_W-1:0] init_addr_q;
   logic                   round_end;
+  logic                   round_first;
   logic                   start;
   logic [    CYCLE_W-1:0] cycle;
   logic [    PHASE_W-1:0] phase;
@@ -38,13 +41,13 @@ module lmk_sched_seq
   // ROUND COUNTER
   // Between rounds the counter rests on the last cycle, which no fixed port step uses.
   assign round_end = active_q && (round_q == LAST_CYCLE);
+  assign round_first = active_q && (round_q == '0);
   assign start = (glo_done_i && (!active_q || round_end)) || (pending_q && round_end);
 
   always_comb begin
     round_d   = round_q;
     active_d  = active_q;
     pending_d = pending_q;
-    overrun_d = 1'b0;
 
     if (start) begin
       round_d   = '0;
@@ -59,34 +62,37 @@ module lmk_sched_seq
     if (glo_done_i && active_q && !round_end) begin
       pending_d = 1'b1;
     end
-
-    // A block that completes while another waits, even on the last cycle, passes over the
-    // waiting one, because the next round replays only the newest block.
-    if (glo_done_i && pending_q) begin
-      overrun_d = 1'b1;
-    end
   end
+
+  // PASSED BLOCKS
+  // The rings take their newest block on the first cycle of a round, a block completing in that
+  // same cycle included. A completion therefore passes over the previous block when no first
+  // cycle has fallen since that block completed, even if a round was begun for it.
+  assign unreplayed_d = glo_done_i ? !round_first : (unreplayed_q && !round_first);
+  assign overrun_d = glo_done_i && unreplayed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      round_q   <= LAST_CYCLE;
-      active_q  <= 1'b0;
-      started_q <= 1'b0;
-      pending_q <= 1'b0;
-      overrun_q <= 1'b0;
+      round_q      <= LAST_CYCLE;
+      active_q     <= 1'b0;
+      started_q    <= 1'b0;
+      pending_q    <= 1'b0;
+      unreplayed_q <= 1'b0;
+      overrun_q    <= 1'b0;
     end else begin
-      round_q   <= round_d;
-      active_q  <= active_d;
-      started_q <= started_q || start;
-      pending_q <= pending_d;
-      overrun_q <= overrun_d;
+      round_q      <= round_d;
+      active_q     <= active_d;
+      started_q    <= started_q || start;
+      pending_q    <= pending_d;
+      unreplayed_q <= unreplayed_d;
+      overrun_q    <= overrun_d;
     end
   end
 
   assign cycle = round_q[CYCLE_W-1:0];
   assign phase = round_q[ROUND_W-1:CYCLE_W];
 
-  assign time_o.round_start = active_q && (round_q == '0);
+  assign time_o.round_start = round_first;
   assign time_o.phase = phase;
   assign time_o.cycle = cycle;
   assign time_o.running = started_q;
@@ -125,7 +131,9 @@ module lmk_sched_seq
 
   // ASSERTIONS
   `LMK_ASSERT(a_overrun_in_round, overrun_q |-> $past(active_q), clk_i, rst_ni)
-  `LMK_ASSERT(a_overrun_passed, overrun_q |-> $past(pending_q && glo_done_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_overrun_passed, overrun_q |-> $past(glo_done_i && (pending_q || round_first)),
+              clk_i, rst_ni)
+  `LMK_PROVE(p_unreplayed_waits, !unreplayed_q || pending_q || round_first, clk_i, rst_ni)
   `LMK_ASSERT(a_pending_starts, (pending_q && round_end) |=> time_o.round_start, clk_i, rst_ni)
   `LMK_PROVE(p_pending_in_round, !pending_q || active_q, clk_i, rst_ni)
   `LMK_ASSERT(a_start_after_done, (time_o.round_start && !$past(round_end)) |-> $past(glo_done_i),
@@ -139,6 +147,8 @@ module lmk_sched_seq
   `LMK_PROVE(p_init_walk, init_q == (init_done_o == 1'b0), clk_i, rst_ni)
   `LMK_PROVE(p_idle_rests, active_q || (round_q == LAST_CYCLE), clk_i, rst_ni)
   `LMK_COVER(c_overrun, overrun_q, clk_i, rst_ni)
+  `LMK_COVER(c_overrun_first_cycle, glo_done_i && round_first && unreplayed_q, clk_i, rst_ni)
+  `LMK_COVER(c_replayed_waits, glo_done_i && pending_q && !unreplayed_q, clk_i, rst_ni)
   `LMK_COVER(c_back_to_back, round_end && glo_done_i, clk_i, rst_ni)
   `LMK_COVER(c_shifted_start, round_end && pending_q && !glo_done_i, clk_i, rst_ni)
 

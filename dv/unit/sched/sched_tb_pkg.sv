@@ -102,6 +102,8 @@ package sched_tb_pkg;
     bit active;
     int rcycle;
     bit waiting;  // a completed GLONASS block waits for its round
+    int glo_blocks;  // GLONASS blocks completed so far, numbered from 1
+    int ring_block;  // block the rings took on the last first cycle of a round
     bit started;
     int round_no;
     int glo_period;
@@ -292,8 +294,9 @@ package sched_tb_pkg;
       if (vif.slot_stop) stop_pulses++;
     endfunction
 
-    // A block completing inside a running round waits for its end. A second one passes over
-    // the waiting block, which is the only overrun.
+    // A block completing inside a running round waits for its end. The rings take the newest
+    // block on the first cycle of a round, one completing in that cycle included, and a block
+    // that no round took before the next completion is an overrun.
     function void drive_glo();
       bit periodic = (now == next_glo);
       bit extra = active && round_no == extra_round && (rcycle inside {extra_glo});
@@ -301,10 +304,12 @@ package sched_tb_pkg;
       bit waits = glo && active && rcycle != ROUND - 1;
       if (periodic) next_glo = now + glo_period;
       vif.glo_done <= glo;
-      overrun_expect = glo && waiting;
+      overrun_expect = glo && glo_blocks > 0 && ring_block != glo_blocks;
       if (overrun_expect) begin
         overruns++;
       end
+      if (glo) glo_blocks++;
+      if (active && rcycle == 0) ring_block = glo_blocks;
       if (active && rcycle == ROUND - 1 && (glo || waiting) || glo && !active) begin
         rcycle  = 0;
         active  = 1;
@@ -1472,6 +1477,21 @@ package sched_tb_pkg;
       extra_dones("done on the last cycle", '{ROUND - 1}, 1);
       extra_dones("three dones in a round", '{150, 200}, 2);
       extra_dones("done before the waiting one", '{50}, 1);
+      extra_round = -1;
+
+      // FIRST CYCLE OF A ROUND
+      // The periodic done moves onto the first cycle of the round begun for the waiting block,
+      // which passes over that block once. From then on each round's block was taken by the
+      // round before, so only the extra dones count.
+      wait_round_cycle(150);
+      pulses   = overrun_pulses;
+      next_glo = now + ROUND - rcycle;
+      cycles(4 * ROUND);
+      expect_eq("first cycle: overrun pulses", overrun_pulses - pulses, 1);
+      expect_eq("first cycle: rest cycles", dut_rests - rests, 0);
+      extra_dones("done after a replayed waiting one", '{150}, 1);
+      extra_dones("done on the last cycle after a replayed one", '{ROUND - 1}, 1);
+      extra_dones("two dones after a replayed waiting one", '{100, 200}, 2);
       extra_round = -1;
       expect_eq("overrun pulses", overrun_pulses, overruns);
       cycles(2 * ROUND);
