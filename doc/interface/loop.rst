@@ -86,7 +86,7 @@ The engine's totals stay below 2^26 in magnitude, so the 28 bits lose nothing.
      - a transfer that finds the queue full is dropped, ``overflow_o`` pulses once in the next cycle, and nothing else changes
 
 The budget is 48 slots at 1 ms, which gives at most one dump per slot per epoch and one status dump per slot at a stop.
-A slot's epochs are 1 ms apart (80,000 cycles), and the loop takes at most 400 cycles per dump, so 48 dumps are served in 19,200 cycles.
+A slot's epochs are 1 ms apart (80,000 cycles), and the loop takes LOOP_DUMP_CYCLES = 73 cycles per dump (timing below, budget 400), so 48 dumps are served in 3,504 cycles.
 The queue therefore holds at most 48 dumps plus the status dumps of the same millisecond, at most 96, and cannot overflow within the budget.
 An assertion in the RTL checks that no transfer meets a full queue.
 
@@ -172,7 +172,16 @@ Per-slot state
      - carrier steps committed at the last and the one before, 2^-16 cycle
    * - PI, PQ
      - 57
-     - averaged prompt powers
+     - averaged powers of the prompt's I and Q
+   * - PT, PD
+     - 57
+     - averaged square of the prompt magnitude and of its change
+   * - ML
+     - 32
+     - prompt magnitude M of the last dump
+   * - NL
+     - 5
+     - actual length n of the last dump
    * - V
      - 3
      - averaging weight 2^-V of the next dump, 0 to 4
@@ -232,7 +241,11 @@ CORDIC
 ------
 
 The CORDIC has 16 iterations (i = 0 to 15), 20-bit signed x and y, and a 22-bit signed angle z in 2^-20 cycle.
-Its inputs are at most 2^17 in magnitude, so normalized values enter shifted left by 2 (``<< 2`` below) to keep two guard bits.
+A normalized value (PN, EN, LN) enters shifted left by 2, written ``<< 2`` in the rules below, which keeps two guard bits and inputs of at most 2^17 in magnitude.
+The shift is part of the rule and changes the angle in its low bits.
+For example the prompt PN = (-11736, 6838) gives V(-46944, 27352) with the angle -88046, so the first step is -88046 >>> 4 = -5503, whereas V(-11736, 6838) would give -88066.
+The FLL products and the DLL magnitudes enter as written, without this shift.
+No x, y or z value overflows its width for any input of the rules below.
 The angle table is ATAN(i) = round(2^20 atan(2^-i) / 2 pi):
 
 131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5.
@@ -445,8 +458,8 @@ The dump that initializes a slot (stage EMPTY, a newer generation or the clone's
 
 * F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A.
 * C0 and R0 take the dump's code and carrier rates.
-* PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step.
-* PI and PQ take this dump's powers with V = 0, CN0 is computed from them, the lock flags and the timer clear, and the stage becomes PRIME.
+* PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step (ep from V(PN.I << 2, PN.Q << 2) as in the PLL rule).
+* PI, PQ, PT and PD take this dump's values with V = 0 (x_D = 0, so CN0 = 0), the lock flags and the timer clear, and the stage becomes PRIME.
 * W = 0 and RC = 0 before the code rules are applied, so the code rate is c with t = 0.
 * The window shows eU = ep, DF = 0 and this dump's DD.
 * The commit carries F, the code rate and code step from c, and the step s.
@@ -458,25 +471,37 @@ A TRACK dump runs everything.
 A short dump runs the discriminators, the lock detectors and C/N0 with its n, takes the PLL and FLL terms as 0 and adds n A to F, and holds W and RC. It commits nothing and its stage rules are those of its stage.
 A slot whose ``rate_hw`` is clear runs the same rules, except that F, A, W and RC are held after its initializing dump.
 S1 takes the carrier step of this dump's commit, or 0 if it makes none.
-After every accepted dump PP = PN, EP = ep and S2 takes S1 before S1 takes its new value.
+After every accepted dump PP = PN, EP = ep, ML = M, NL = n, and S2 takes S1 before S1 takes its new value.
 
 Lock detectors and C/N0
 -----------------------
 
 The prompt powers are x_I = PN.I^2 << 2 shP and x_Q = PN.Q^2 << 2 shP (57 bits).
-The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q and V = 0.
-A TRACK dump averages as P = P + ((x - P) >>> V) and then sets V = min(V + 1, 4).
-The first TRACK dump, the first with the carrier step applied, therefore replaces both powers, and the weight halves per dump down to the steady 1/16.
-With S = PI - PQ (averaged), C/N0 is zero if S <= 0 or PQ = 0, and otherwise
+The prompt magnitude is M = mP << shP (32 bits), where mP is the magnitude x of V(PN.I << 2, PN.Q << 2) in the PLL rule (below 2^19).
+Its square and the square of its change since the slot's previous dump give x_T = M^2 >>> 8 and x_D = (M - ML)^2 >>> 8 (57 bits).
+On the initializing dump x_D = 0.
+On any other dump whose n differs from NL, x_D = PD, which holds the average, because the magnitude grows with the length.
 
-L = LOG(S) - LOG(PQ) - 256 + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
+The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q, PT = x_T, PD = x_D and V = 0.
+A TRACK dump averages each of the four as P = P + ((x - P) >>> V) and then sets V = min(V + 1, 4).
+The first TRACK dump, the first with the carrier step applied, therefore replaces all four, and the weight halves per dump down to the steady 1/16.
+With S = PT - PD, C/N0 is zero if S <= 0 or PD = 0, and otherwise
+
+L = LOG(S) - LOG(PD) + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
 
 LOG(x) = 256 p + m for x >= 1, with p the index of the leading one of x and m the eight bits below it (filled with zeros below bit 0).
 LT(n) = round(256 log2(1000 / n)) for the actual length n from 1 to 20 (a length outside that range takes LT(1)):
 
 2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666, 1633, 1604, 1577, 1551, 1527, 1505, 1484, 1464, 1445.
 
-This is C/N0 = S / (2 PQ T) in the log domain (10 log10 2 = 3083 / 1024).
+For a prompt of amplitude A with noise of variance sigma^2 in each component, PT tends to A^2 + 2 sigma^2 and PD to 2 sigma^2 (both at the scale of M) when A is well above sigma.
+Then S / PD = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
+The magnitude does not depend on the carrier phase, so a phase error does not count as noise.
+We do not take the noise from PQ, because a phase error of 0.2 rad rms, which keeps phase lock, puts about A^2 / 25 into it, while at 48 dB-Hz and 20 ms the noise sigma^2 is A^2 / 2500.
+At low C/N0 T the magnitude spreads less than the noise and the estimate reads high. Noise alone reads about 1.33 / T, which is 31 dB-Hz at 1 ms, 24 dB-Hz at 5 ms and 18 dB-Hz at 20 ms.
+
+The noise test of ``make test-one TEST=unit_loop`` feeds 400 dumps of known C/N0 with a random phase error of 0.2 rad rms at 1, 5 and 20 ms, and requires the mean reading from the 41st dump on to lie within 2 dB of 35, 40, 45 and 50 dB-Hz.
+
 Phase lock holds when PI > 4 PQ (averaged), that is cos 2 phi above 0.6, and power lock when CN0 is at least the profile's LOCK THRESHOLD.
 The slot is locked when both hold.
 
@@ -490,8 +515,10 @@ The phase-lock flag alone may drop during a dynamic transient that the loop ride
 A profile keeps lock across an event when the lost flag stays clear and the carrier slips no half cycle, so LOSS_TIME must be longer than the phase-lock dropout of the largest event the profile is meant for.
 For the dynamic profile a 10 g step gives a peak carrier error of 0.34 cycle and 260 ms without phase lock in the noiseless run of ``make test-one TEST=unit_loop``, with no slip.
 Its LOSS_TIME of 500 ms leaves margin above that dropout and still reports a real loss within half a second.
-The LOCK THRESHOLD of 26 dB-Hz lies 9 dB below the 35 dB-Hz floor, so the C/N0 estimate does not fail the power lock at the floor.
-The check with noise at 35 dB-Hz belongs to the closed-loop statistical runs, not to this unit's test.
+The worked LOCK THRESHOLD is 26 dB-Hz, written as 26 x 256 = 6656.
+It lies 9 dB below the 35 dB-Hz floor, which covers the 2 dB of the estimate and the spread of single readings, and the noise test requires power lock on at least 90 % of its readings at every level.
+At 5 and 20 ms noise alone reads below the threshold.
+At 1 ms noise alone reads above it, so there a loss of the signal shows as a loss of phase lock.
 
 Slot window registers
 ---------------------
@@ -557,20 +584,39 @@ Requests wait (``reg_req_ready_o`` low) while the state of a dump or a clone is 
 Timing
 ------
 
+The schedule is fixed and does not depend on the data.
+A model can use the two quantities below, which are exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Quantity
+     - Cycles
+     - Definition
+   * - LOOP_DUMP_CYCLES
+     - 73
+     - cycles per dump from queue pop to state write-back, one dump after another (the budget is 400)
+   * - LOOP_COMMIT_CYCLES
+     - 74
+     - from the cycle of a dump's transfer to the first cycle in which its commit is offered, for a unit that is idle with no commit outstanding and no clone event held
+
+Dumps are served back to back. With the queue never empty, ready high and every response within 72 cycles, the k-th dump after the first offers its commit LOOP_COMMIT_CYCLES + k LOOP_DUMP_CYCLES cycles after the first dump's transfer.
+A dump that commits and reaches its last cycle while the previous commit is still offered or waits for its response stays in its last cycle until the cycle after the response, and its time grows by those cycles.
+A dump that makes no commit (a software slot, a status, invalid or short dump, or a discarded dump) always takes LOOP_DUMP_CYCLES cycles.
+A commit is held until ready.
+A clone event is served in 3 cycles after the dump in progress (4 cycles per held event, one idle cycle between), and the next dump starts in the cycle after.
+
 .. list-table::
    :header-rows: 1
 
-   * - Item
+   * - Measured by ``make test-one TEST=unit_loop``
      - Cycles
-   * - Dump processing, queue pop to state write-back
-     - 73 (the budget is 400), one dump after another, measured as 73 by ``make test-one TEST=unit_loop`` for 48 slots at 1 ms
-   * - Commit offered
-     - in the cycle after the write-back, 74 cycles after the dump's transfer when the unit was idle, and held until ready
-   * - Clone event
-     - served in 3 cycles after the dump in progress (4 cycles per held event, one idle cycle between), and the next dump starts in the cycle after
+   * - Gap between commits, 48 slots at 1 ms without backpressure
+     - 73, every gap
+   * - Commit offered after the transfer to an idle unit
+     - 74
    * - Queue peak with 48 slots at 1 ms
-     - 48, measured by the same test
+     - 48 dumps
    * - State clear after reset
      - 48
-
-The processing time does not depend on the data. It grows only by the cycles in which the commit of the previous dump still waits for ready or its response.

@@ -318,6 +318,11 @@ module lmk_loop_core
   // LOCK AND FILTER RESULTS
   logic        [    POWER_W-1:0] power_i_avg;
   logic        [    POWER_W-1:0] power_q_avg;
+  logic        [    POWER_W-1:0] power_total_avg;
+  logic        [    POWER_W-1:0] power_diff_avg;
+  logic signed [      MUL_W-1:0] magnitude;
+  logic signed [      MUL_W-1:0] mag_diff;
+  logic        [    MAG_L_W-1:0] mag;
   logic                          phase_lock;
   logic                          power_lock;
   logic signed [        LOG_W:0] log_ratio;
@@ -378,10 +383,6 @@ module lmk_loop_core
         mul_a = prompt_q;
         mul_b = prompt_q;
       end
-      JOB_CYCLE_W'(22): begin
-        mul_a = MUL_W'(log_ratio);
-        mul_b = MUL_W'(DB_PER_LOG2);
-      end
       JOB_CYCLE_W'(24): begin
         mul_a = MUL_W'({1'b0, profile.pll_k[0]});
         mul_b = MUL_W'(pll_disc_q);
@@ -394,6 +395,14 @@ module lmk_loop_core
         mul_a = MUL_W'({1'b0, profile.pll_k[2]});
         mul_b = MUL_W'(pll_disc_q);
       end
+      JOB_CYCLE_W'(28): begin
+        mul_a = magnitude;
+        mul_b = magnitude;
+      end
+      JOB_CYCLE_W'(29): begin
+        mul_a = mag_diff;
+        mul_b = mag_diff;
+      end
       JOB_CYCLE_W'(31): begin
         mul_a = MUL_W'({1'b0, profile.fll_k[0]});
         mul_b = MUL_W'(fll_disc_q);
@@ -405,6 +414,10 @@ module lmk_loop_core
       JOB_CYCLE_W'(42): begin
         mul_a = MUL_W'({1'b0, aid_ratio(entry_q.band, entry_q.fdma)});
         mul_b = MUL_W'(delta);
+      end
+      JOB_CYCLE_W'(44): begin
+        mul_a = MUL_W'(log_ratio);
+        mul_b = MUL_W'(DB_PER_LOG2);
       end
       JOB_CYCLE_W'(61): begin
         mul_a = MUL_W'({1'b0, profile.dll_k});
@@ -470,19 +483,30 @@ module lmk_loop_core
       .active_i        (dump_job),
       .cycle_i         (cycle_q),
       .product_i       (product),
+      .cordic_x_i      (cordic_x_out[CORDIC_XY_W-2:0]),
       .prompt_shift_i  (prompt_shift),
+      .init_i          (init_q),
       .seed_i          (seed_q),
       .int_len_i       (length_q),
       .power_i_i       (state_q.power_i),
       .power_q_i       (state_q.power_q),
+      .power_total_i   (state_q.power_total),
+      .power_diff_i    (state_q.power_diff),
       .avg_count_i     (state_q.avg_count),
+      .mag_last_i      (state_q.mag_last),
+      .len_last_i      (state_q.len_last),
       .timer_i         (state_q.timer),
       .lost_i          (state_q.lost),
       .lock_threshold_i(profile.lock_threshold),
       .loss_time_i     (profile.loss_time),
       .log_ratio_o     (log_ratio),
+      .magnitude_o     (magnitude),
+      .mag_diff_o      (mag_diff),
+      .mag_o           (mag),
       .power_i_o       (power_i_avg),
       .power_q_o       (power_q_avg),
+      .power_total_o   (power_total_avg),
+      .power_diff_o    (power_diff_avg),
       .avg_count_o     (avg_count),
       .phase_lock_o    (phase_lock),
       .power_lock_o    (power_lock),
@@ -604,6 +628,10 @@ module lmk_loop_core
       next_state.step_before = init_q ? '0 : state_q.step_last;
       next_state.power_i = power_i_avg;
       next_state.power_q = power_q_avg;
+      next_state.power_total = power_total_avg;
+      next_state.power_diff = power_diff_avg;
+      next_state.mag_last = mag;
+      next_state.len_last = length_q;
       next_state.avg_count = avg_count;
       next_state.epoch_low = EPOCH_LOW_W'(entry_q.epoch);
       next_state.code_rem = code_rem;
@@ -725,8 +753,8 @@ module lmk_loop_core
   `LMK_ASSERT(CordicResultOnSchedule, dump_job && (at(cycle_q, 22) || at(cycle_q, 30) || at(
                                       cycle_q, 42) || at(cycle_q, 60)) |-> cordic_valid_out, clk_i,
               rst_ni)
-  `LMK_ASSERT(ProductOnSchedule, dump_job && (at(cycle_q, 28) || at(cycle_q, 65) || at(cycle_q, 71
-                                 )) |-> mul_valid_out, clk_i, rst_ni)
+  `LMK_ASSERT(ProductOnSchedule, dump_job && (at(cycle_q, 28) || at(cycle_q, 48) || at(cycle_q, 65
+                                 ) || at(cycle_q, 71)) |-> mul_valid_out, clk_i, rst_ni)
   `LMK_ASSERT(DllOutputInRange, dump_job && at(cycle_q, 60
                                 ) |-> (cordic_y_out < 20'sd33000) && (cordic_y_out > -20'sd33000),
               clk_i, rst_ni)

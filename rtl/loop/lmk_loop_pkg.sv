@@ -32,6 +32,7 @@ package lmk_loop_pkg;
   localparam int unsigned FLL_DISC_W = 22;
   localparam int unsigned DLL_DISC_W = 17;
   localparam int unsigned POWER_W = 57;
+  localparam int unsigned MAG_L_W = 32;  // prompt magnitude at the scale of the dump
   localparam int unsigned LOG_W = 16;
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned CN0_W = 16;
@@ -105,6 +106,10 @@ package lmk_loop_pkg;
     logic signed [STEP_W-1:0]     step_before;  // S2
     logic [POWER_W-1:0]           power_i;
     logic [POWER_W-1:0]           power_q;
+    logic [POWER_W-1:0]           power_total;  // PT
+    logic [POWER_W-1:0]           power_diff;   // PD
+    logic [MAG_L_W-1:0]           mag_last;     // ML
+    logic [LEN_W-1:0]             len_last;     // NL
     logic [AVG_COUNT_W-1:0]       avg_count;    // V, averaging weight 2^-V
     logic [EPOCH_LOW_W-1:0]       epoch_low;    // EL
     logic [CODE_REM_W-1:0]        code_rem;     // RC

@@ -8,6 +8,7 @@ module tb_loop;
   localparam real PI = 3.14159265358979;
   localparam int unsigned QUEUE_DEPTH = 256;
   localparam int unsigned BUDGET = 400;
+  localparam int unsigned DUMP_CYCLES = 73;  // LOOP_DUMP_CYCLES of the specification
 
   logic clk;
   logic rst_n;
@@ -301,6 +302,9 @@ module tb_loop;
     // Never in power lock, so the loss timer counts every dump
     cfg.profile[4] = cfg.profile[0];
     cfg.profile[4].lock_threshold = 16'hffff;
+    // C/N0 with noise: the worked threshold of 26 dB-Hz
+    cfg.profile[5] = cfg.profile[0];
+    cfg.profile[5].lock_threshold = 16'd6656;
   endtask
 
   // RESET
@@ -396,7 +400,7 @@ module tb_loop;
       read(5, 2, rdata);
       if (rdata == 0) fail("software slot shows no PLL discriminator");
       read(5, 1, rdata);
-      if (rdata == 0) fail("software slot shows no C/N0");
+      if (rdata != 0) fail("C/N0 of an initializing dump is not zero");
     end
     $display("first dumps: commit fields checked on 11 slots, none for the software slot");
   endtask
@@ -486,24 +490,73 @@ module tb_loop;
   endtask
 
   // REFERENCE OF THE LOCK DETECTORS
-  // Integer rules of the specification for a slot whose prompt fits in 16 bits.
+  // Integer rules of the specification for a slot whose prompt fits in 16 bits (shift 0).
   longint ref_pi;
   longint ref_pq;
+  longint ref_pt;
+  longint ref_pd;
+  longint ref_ml;
+  int     ref_nl;
   int     ref_count;
   int     ref_timer;
   bit     ref_lost;
 
-  // The initializing and PRIME dumps and the first TRACK dump take the powers as they are,
-  // then the weight halves per dump down to 1/16.
-  function automatic void ref_average(input longint pi_new, input longint pq_new, input bit seed);
-    if (seed || (ref_count == 0)) begin
-      ref_pi = pi_new;
-      ref_pq = pq_new;
+  // Magnitude x of V(i << 2, q << 2), iterations written out from the CORDIC rule
+  function automatic longint ref_magnitude(input int i, input int q);
+    longint x;
+    longint y;
+    longint x_shift;
+    longint y_shift;
+    x = longint'(i) * 4;
+    y = longint'(q) * 4;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+    end
+    for (int k = 0; k < 16; k++) begin
+      x_shift = x >>> k;
+      y_shift = y >>> k;
+      if (y >= 0) begin
+        x = x + y_shift;
+        y = y - x_shift;
+      end else begin
+        x = x - y_shift;
+        y = y + x_shift;
+      end
+    end
+    return x;
+  endfunction
+
+  // The initializing and PRIME dumps take the powers as they are, then the weight halves per
+  // dump down to 1/16.
+  function automatic void ref_update(input int i, input int q, input int len, input bit init,
+                                     input bit seed);
+    longint xi;
+    longint xq;
+    longint xt;
+    longint xd;
+    longint mag;
+    xi  = longint'(i) * i;
+    xq  = longint'(q) * q;
+    mag = ref_magnitude(i, q);
+    xt  = (mag * mag) >>> 8;
+    if (init) xd = 0;
+    else if (len == ref_nl) xd = ((mag - ref_ml) * (mag - ref_ml)) >>> 8;
+    else xd = ref_pd;
+    if (seed) begin
+      ref_pi = xi;
+      ref_pq = xq;
+      ref_pt = xt;
+      ref_pd = xd;
     end else begin
-      ref_pi = ref_pi + ((pi_new - ref_pi) >>> ref_count);
-      ref_pq = ref_pq + ((pq_new - ref_pq) >>> ref_count);
+      ref_pi = ref_pi + ((xi - ref_pi) >>> ref_count);
+      ref_pq = ref_pq + ((xq - ref_pq) >>> ref_count);
+      ref_pt = ref_pt + ((xt - ref_pt) >>> ref_count);
+      ref_pd = ref_pd + ((xd - ref_pd) >>> ref_count);
     end
     ref_count = seed ? 0 : ((ref_count < 4) ? ref_count + 1 : 4);
+    ref_ml = mag;
+    ref_nl = len;
   endfunction
 
   function automatic int ref_log(input longint x);
@@ -517,14 +570,14 @@ module tb_loop;
   endfunction
 
   function automatic int ref_cn0(input int int_len);
-    longint s;
+    longint signal;
     longint scaled;
     int l;
     int lt;
-    s = ref_pi - ref_pq;
-    if ((s <= 0) || (ref_pq == 0)) return 0;
+    signal = ref_pt - ref_pd;
+    if ((signal <= 0) || (ref_pd == 0)) return 0;
     lt = int'($floor(256.0 * $ln(1000.0 / int_len) / $ln(2.0) + 0.5));
-    l = ref_log(s) - ref_log(ref_pq) - 256 + lt;
+    l = ref_log(signal) - ref_log(ref_pd) + lt;
     scaled = (longint'(l) * 3083) >>> 10;
     if (scaled < 0) return 0;
     if (scaled > 65535) return 65535;
@@ -554,7 +607,6 @@ module tb_loop;
       real power_e;
       real power_l;
       real expected_dll;
-      int expected_cn0;
       sign = flip ? -1 : 1;
       a = default_args(44, 7 + flip);
       a.int_len = 10;
@@ -587,12 +639,8 @@ module tb_loop;
              "split-bit PLL discriminator %0d, combined prompt gives %0.1f", $signed(rdata), angle
              ));
       end
-      ref_pi = longint'(comb_p[0]) * comb_p[0];
-      ref_pq = longint'(comb_p[1]) * comb_p[1];
-      expected_cn0 = ref_cn0(10);
       read(44, 1, rdata);
-      if (rdata != 32'(expected_cn0))
-        fail($sformatf("split-bit C/N0 %0d, reference %0d", rdata, expected_cn0));
+      if (rdata != 0) fail($sformatf("split-bit C/N0 %0d on an initializing dump", rdata));
       power_e = real'(comb_e[0]) ** 2 + real'(comb_e[1]) ** 2;
       power_l = real'(comb_l[0]) ** 2 + real'(comb_l[1]) ** 2;
       expected_dll = 32768.0 * (power_e - power_l) / (power_e + power_l);
@@ -806,6 +854,10 @@ module tb_loop;
         // Hardware slots only: a software slot between two commits adds its own dump time.
         gap = int'(commits[k].cycle - previous);
         if ((k > base) && (ms < 2) && (gap > worst)) worst = gap;
+        if ((k > base) && (ms < 2) && (gap != DUMP_CYCLES)) begin
+          fail($sformatf("ms %0d: %0d cycles between commits, LOOP_DUMP_CYCLES is %0d", ms, gap,
+                         DUMP_CYCLES));
+        end
         previous = commits[k].cycle;
       end
       total += commits[commits.size()-1].cycle - start;
@@ -842,14 +894,11 @@ module tb_loop;
     ref_timer = 0;
     ref_lost = 0;
     // Strong prompt
+    // The prompt's length varies by a few units, which the magnitude differences see as noise.
     for (int n = 0; n < 20; n++) begin
-      longint pi_new;
-      longint pq_new;
-      a.pp_i = 3000;
+      a.pp_i = 3000 + ((n * 37) % 61) - 30;
       a.pp_q = (n % 2) ? 150 : -150;
-      pi_new = longint'(a.pp_i) * a.pp_i;
-      pq_new = longint'(a.pp_q) * a.pp_q;
-      ref_average(pi_new, pq_new, n < 2);
+      ref_update(a.pp_i, a.pp_q, 1, n == 0, n < 2);
       send(make_dump(a));
       a.first = 1'b0;
       a.epoch += 1;
@@ -859,7 +908,7 @@ module tb_loop;
     read(30, 0, status);
     read(30, 1, rdata);
     expected_cn0 = ref_cn0(1);
-    exact_db = 10.0 * $log10(real'(ref_pi - ref_pq) / (2.0 * real'(ref_pq) * 1.0e-3));
+    exact_db = 10.0 * $log10(real'(ref_pt - ref_pd) / (real'(ref_pd) * 1.0e-3));
     if (rdata != 32'(expected_cn0)) fail($sformatf("C/N0 %0d, reference %0d", rdata, expected_cn0));
     if ((real'(rdata) / 256.0 - exact_db > 0.6) || (exact_db - real'(rdata) / 256.0 > 0.6)) begin
       fail($sformatf("C/N0 %0.2f dB-Hz against %0.2f", real'(rdata) / 256.0, exact_db));
@@ -871,15 +920,10 @@ module tb_loop;
     // Weak prompt until the loss time has passed
     weak_dumps = 0;
     for (int n = 0; n < WEAK_DUMPS; n++) begin
-      longint pi_new;
-      longint pq_new;
-      logic   locked;
-      a.pp_i = 200;
+      logic locked;
+      a.pp_i = 200 + (n % 5);
       a.pp_q = (n % 2) ? 180 : -180;
-      pi_new = longint'(a.pp_i) * a.pp_i;
-      pq_new = longint'(a.pp_q) * a.pp_q;
-      ref_pi = ref_pi + ((pi_new - ref_pi) >>> 4);
-      ref_pq = ref_pq + ((pq_new - ref_pq) >>> 4);
+      ref_update(a.pp_i, a.pp_q, 1, 1'b0, 1'b0);
       locked = (ref_pi > 4 * ref_pq) && (ref_cn0(1) >= 35 * 256);
       if (locked) begin
         ref_timer = 0;
@@ -920,7 +964,7 @@ module tb_loop;
 
     // Strong again
     for (int n = 0; n < 40; n++) begin
-      a.pp_i = 3000;
+      a.pp_i = 3000 + ((n * 37) % 61) - 30;
       a.pp_q = (n % 2) ? 150 : -150;
       send(make_dump(a));
       a.epoch += 1;
@@ -932,6 +976,107 @@ module tb_loop;
     $display(
         "lock: lost after %0d ms of weak prompt (10 ms under the threshold), one pulse, sticky cleared, relocked",
         lost_after);
+  endtask
+
+  // TEST: C/N0 WITH NOISE
+  // An open-loop prompt of known C/N0 with a random phase error of 0.2 rad rms, which keeps the
+  // slot in phase lock. The mean reading must lie within 2 dB of the C/N0 that set the noise,
+  // and power lock must hold at the worked threshold. The prompt grows with the length as a
+  // correlator's does, so the normalization shift changes between cases and within them.
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  task automatic test_cn0_noise();
+    localparam int DUMPS = 400;
+    localparam int SETTLE = 40;
+    int lengths[3] = '{1, 5, 20};
+    int levels[4] = '{35, 40, 45, 50};
+    int generation;
+    // The budget test left the slot at generation 6, so each case starts a newer one.
+    generation = 7;
+    for (int li = 0; li < 3; li++) begin
+      for (int ci = 0; ci < 4; ci++) begin
+        dump_args_t a;
+        logic [31:0] rdata;
+        logic [31:0] status;
+        int base;
+        int len;
+        int readings;
+        int power_locked;
+        int phase_locked;
+        real seconds;
+        real amplitude;
+        real sigma;
+        real sum_db;
+        real mean_db;
+        real quad_i;
+        real quad_q;
+        real quad_sum_db;
+        len = lengths[li];
+        seconds = real'(len) * 1.0e-3;
+        a = default_args(20, generation % 16);
+        generation++;
+        a.profile = 5;
+        a.int_len = len;
+        a.next_len = len;
+        a.epoch = 32'd50000;
+        amplitude = 20000.0 * real'(len);
+        sigma = amplitude / $sqrt(2.0 * (10.0 ** (real'(levels[ci]) / 10.0)) * seconds);
+        base = commits.size();
+        readings = 0;
+        power_locked = 0;
+        phase_locked = 0;
+        sum_db = 0.0;
+        quad_sum_db = 0.0;
+        quad_i = 0.0;
+        quad_q = 0.0;
+        for (int n = 0; n < DUMPS; n++) begin
+          real phase;
+          phase  = 0.2 * gauss();
+          a.pp_i = int'(amplitude * $cos(phase) + sigma * gauss());
+          a.pp_q = int'(amplitude * $sin(phase) + sigma * gauss());
+          a.first = (n == 0);
+          send(make_dump(a));
+          a.epoch += len;
+          // The quadrature-power estimate, for comparison only
+          quad_i += (real'(a.pp_i) ** 2 - quad_i) / ((n < 16) ? real'(n + 1) : 16.0);
+          quad_q += (real'(a.pp_q) ** 2 - quad_q) / ((n < 16) ? real'(n + 1) : 16.0);
+          wait_commits(base + n + 1, 500);
+          if (commits.size() != base + n + 1) begin
+            fail($sformatf("noise test dump %0d without a commit", n));
+          end
+          if (n >= SETTLE) begin
+            read(20, 1, rdata);
+            read(20, 0, status);
+            sum_db += real'(rdata) / 256.0;
+            power_locked += status[1];
+            phase_locked += status[0];
+            if (quad_i > quad_q) begin
+              quad_sum_db += 10.0 * $log10((quad_i - quad_q) / (2.0 * quad_q * seconds));
+            end
+            readings++;
+          end
+        end
+        mean_db = sum_db / real'(readings);
+        if ((mean_db - real'(levels[ci]) > 2.0) || (real'(levels[ci]) - mean_db > 2.0)) begin
+          fail($sformatf("C/N0 %0d dB-Hz at %0d ms reads %0.2f on average", levels[ci], len,
+                         mean_db));
+        end
+        if (power_locked * 10 < readings * 9) begin
+          fail($sformatf("C/N0 %0d dB-Hz at %0d ms: power lock on %0d of %0d dumps", levels[ci],
+                         len, power_locked, readings));
+        end
+        $display("C/N0 noise %0d ms, %0d dB-Hz: mean reading %0.2f, %s", len, levels[ci], mean_db,
+                 $sformatf("power lock %0d/%0d, phase lock %0d/%0d, quadrature-power estimate %0.2f",
+                           power_locked, readings, phase_locked, readings,
+                           quad_sum_db / real'(readings)));
+      end
+    end
   endtask
 
   // CLOSED-LOOP PLANT
@@ -1289,13 +1434,10 @@ module tb_loop;
     a.pp_i = 3000;
     base = commits.size();
     for (int n = 0; n < 8; n++) begin
-      longint pi_new;
-      longint pq_new;
       a.first = (n == 0);
+      a.pp_i = 3000 + 40 * (n % 3);
       a.pp_q = (n % 2) ? 300 : -300;
-      pi_new = longint'(a.pp_i) * a.pp_i;
-      pq_new = longint'(a.pp_q) * a.pp_q;
-      ref_average(pi_new, pq_new, n < 2);
+      ref_update(a.pp_i, a.pp_q, 5, n == 0, n < 2);
       send(make_dump(a));
       a.epoch += 5;
       wait_commits(base + n + 1, 500);
@@ -1303,7 +1445,7 @@ module tb_loop;
     a.epoch -= 3;
     a.next_len = 1;
     a.pp_q = 500;
-    ref_average(longint'(a.pp_i) * a.pp_i, longint'(a.pp_q) * a.pp_q, 1'b0);
+    ref_update(a.pp_i, a.pp_q, 2, 1'b0, 1'b0);
     d = make_dump(a);
     d.flags.short_int = 1'b1;
     send(d);
@@ -1462,6 +1604,7 @@ module tb_loop;
     test_filter(45, BAND_GPS, 0, 5);
     test_filter(42, BAND_GLO, 7, 20);
     test_lock();
+    test_cn0_noise();
     test_pull_in();
     test_clone();
     test_clone_rate();
