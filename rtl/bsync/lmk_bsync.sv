@@ -335,7 +335,15 @@ module lmk_bsync
   assign pair_sum = pair_wide[BIN_W] ? BIN_MAX : pair_wide[BIN_W-1:0];
 
   // Histogram words not written since the restart read as zero.
-  assign hist_word0 = (!restart0 && read_state.hist_mask[t1_q.entry.hist_word]) ? hist_rdata : '0;
+  always_comb begin
+    hist_word0 = '0;
+    // Check the index before the read so that synthesis sees it bounded
+    if (32'(t1_q.entry.hist_word) < HIST_WORDS) begin
+      if (!restart0 && read_state.hist_mask[t1_q.entry.hist_word]) begin
+        hist_word0 = hist_rdata;
+      end
+    end
+  end
 
   // A restart replaces the state as read, so step 1 sees the fresh state without a mux.
   always_comb begin

@@ -33,8 +33,26 @@ module lmk_bsync_commit
 
   assign slot = slot_i[ADDR_W-1:0];
   assign busy = commit_q.valid || awaiting_q;
-  assign issue = use_i && !busy && (want_i || state_q[slot] == COMMIT_WANTED);
-  assign read_state_o = state_q[read_slot_i];
+  commit_state_e slot_state;
+  commit_state_e commit_state;
+
+  always_comb begin
+    slot_state = commit_state_e'(0);
+    commit_state = commit_state_e'(0);
+    read_state_o = commit_state_e'(0);
+    if (32'(commit_slot_q) < NUM_SLOT) begin
+      commit_state = state_q[commit_slot_q];
+    end
+    // Check the index before the read so that synthesis sees it bounded
+    if (32'(slot) < NUM_SLOT) begin
+      slot_state = state_q[slot];
+    end
+    if (32'(read_slot_i) < NUM_SLOT) begin
+      read_state_o = state_q[read_slot_i];
+    end
+  end
+
+  assign issue = use_i && !busy && (want_i || slot_state == COMMIT_WANTED);
 
   // PORT
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,7 +88,7 @@ module lmk_bsync_commit
         state_q[s] <= COMMIT_NONE;
       end
     end else begin
-      if (commit_rsp_i.valid && state_q[commit_slot_q] == COMMIT_ISSUED) begin
+      if (commit_rsp_i.valid && (commit_state == COMMIT_ISSUED)) begin
         state_q[commit_slot_q] <= commit_rsp_i.refused ? COMMIT_REFUSED : COMMIT_DONE;
       end
       if (restart_i) begin

@@ -92,11 +92,16 @@ module lmk_ram_tp #(
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
+      // Addresses past the depth of an array that is not a power of two are never used.
       if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+        if (32'(waddr_i) < DEPTH) begin
+          mem_q[waddr_i] <= wdata_i;
+        end
       end
       if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+        if (32'(raddr_i) < DEPTH) begin
+          rdata_q <= mem_q[raddr_i];
+        end
       end
     end
 

@@ -292,6 +292,16 @@ module lmk_corr_block
   assign skip_raise = skip_wrap_q ? (nco_i.behind ? 2'd0 : 2'd1 + 2'(nco_i.ahead))
                                   : 2'(nco_i.ahead);
   assign skip_ms = (MS_W + 1)'(nco_i.ms_in_bit) + (MS_W + 1)'(skip_raise);
+  // Index 3 cannot occur, and reads as above so that nothing is dropped.
+  function automatic logic gap_above(input logic [2:0] gaps, input logic [1:0] index);
+    unique case (index)
+      2'd0: return gaps[0];
+      2'd1: return gaps[1];
+      2'd2: return gaps[2];
+      default: return 1'b1;
+    endcase
+  endfunction
+
   assign skip_back = 2'(skip_wrap_q) + 2'((skip_raise == '0) && nco_i.behind);
 
   always_comb begin
@@ -310,12 +320,12 @@ module lmk_corr_block
       skip_state_o.started = 1'b0;
       skip_state_o.invalid = 1'b1;
       skip_events_o.skipped = 1'b1;
-      if (nco_i.rate_pend && !rate_gap_above_q[skip_back]) begin
+      if (nco_i.rate_pend && !gap_above(rate_gap_above_q, skip_back)) begin
         skip_state_o.rate_pend = 1'b0;
         skip_state_o.rate_applied = act_i.rate_req;
         skip_events_o.rate_late = 1'b1;
       end
-      if (nco_i.mode_pend && !mode_gap_above_q[skip_back]) begin
+      if (nco_i.mode_pend && !gap_above(mode_gap_above_q, skip_back)) begin
         skip_state_o.mode_pend = 1'b0;
         skip_state_o.mode_applied = act_i.mode_req;
         skip_events_o.mode_late = 1'b1;

@@ -130,8 +130,20 @@ module lmk_corr_nco
   end
 
   assign late_index = 2'd1 + 2'(started.behind) - 2'(started.ahead);
-  assign rate_late = (op_d_i == OP_PROCESS) && started.rate_pend && !rate_gap_above_q[late_index];
-  assign mode_late = (op_d_i == OP_PROCESS) && started.mode_pend && !mode_gap_above_q[late_index];
+  // Index 3 cannot occur, and reads as above so that nothing is dropped.
+  function automatic logic gap_above(input logic [2:0] gaps, input logic [1:0] index);
+    unique case (index)
+      2'd0: return gaps[0];
+      2'd1: return gaps[1];
+      2'd2: return gaps[2];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  assign rate_late = (op_d_i == OP_PROCESS) && started.rate_pend
+                  && !gap_above(rate_gap_above_q, late_index);
+  assign mode_late = (op_d_i == OP_PROCESS) && started.mode_pend
+                  && !gap_above(mode_gap_above_q, late_index);
 
   // UPDATE TARGETS NEAR THE EPOCH COUNT
   // The targets less 0 to 3 are registered with the context swap, so each compare is an equality
@@ -248,9 +260,15 @@ module lmk_corr_nco
   assign near0.dec = pair_epoch_near[1];
   assign near0.inc = pair_epoch_near[3];
   assign near0.inc2 = pair_epoch_near[4];
-  assign near1.dec = pair_epoch_near[rank0];
-  assign near1.inc = pair_epoch_near[rank0+3'd2];
-  assign near1.inc2 = pair_epoch_near[rank0+3'd3];
+  always_comb begin
+    near1 = '0;
+    // Check the index before the read so that synthesis sees it bounded
+    if (32'(rank0) + 3 < NUM_PAIR_EPOCH) begin
+      near1.dec = pair_epoch_near[rank0];
+      near1.inc = pair_epoch_near[rank0+3'd2];
+      near1.inc2 = pair_epoch_near[rank0+3'd3];
+    end
+  end
 
   // CODE SUMS
   // The code sums of a pair are registered on the cycle before it. During a block they are formed
