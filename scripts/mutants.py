@@ -14,6 +14,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join("dv", "mutants", "table.csv")
 WAIVERS = os.path.join("dv", "mutants", "waivers.csv")
+EQUIVALENT = os.path.join("dv", "mutants", "equivalent.csv")
 UNITS = ["dfe", "sched", "corr", "cgen", "tbase", "rec", "csr", "loop", "bsync", "snap", "acq"]
 TOTAL = 30
 MINIMUM_SHARE = 2
@@ -565,6 +566,29 @@ def read_waivers():
     return waived
 
 
+def read_equivalent():
+    """Survivors with a formal proof that the mutant equals the design, and the proof to run."""
+    path = os.path.join(ROOT, EQUIVALENT)
+    proofs = {}
+    if os.path.exists(path):
+        with open(path, newline="") as handle:
+            for row in csv.DictReader(line for line in handle if not line.startswith("#")):
+                if not row.get("proof", "").strip() or not row.get("reason", "").strip():
+                    sys.exit(f"equivalence of mutant {row['id']} names no proof or no reason")
+                proofs[row["id"]] = row["proof"].strip()
+    return proofs
+
+
+def run_proof(proof, work):
+    """A survivor counts as equivalent only when its proof passes now."""
+    folder = os.path.join(work, "proof_" + os.path.splitext(os.path.basename(proof))[0])
+    result = subprocess.run(["sby", "-f", "-d", folder, proof], cwd=os.path.join(ROOT, "formal"),
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    status_file = os.path.join(folder, "status")
+    status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    return result.returncode == 0 and status == "PASS"
+
+
 def run(args):
     table = read_table()
     if not table:
@@ -579,6 +603,7 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
     waived = read_waivers()
+    equivalent = read_equivalent()
     work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
 
@@ -601,12 +626,14 @@ def run(args):
         else:
             result, elapsed = run_test(folder, row["test"], args.timeout)
             outcome = {"failed": "killed", "passed": "survived"}.get(result, result)
+        if outcome == "survived" and row["id"] in equivalent:
+            outcome = "equivalent" if run_proof(equivalent[row["id"]], work) else "survived, proof failed"
         if outcome != "killed" and row["id"] in waived:
             outcome = "waived"
         outcomes.append((row, outcome, elapsed))
         print(f"{row['id']:>3} {row['unit']:6} {row['kind']:8} {row['test']:12} {outcome:12} {elapsed:6.0f} s",
               flush=True)
-        if outcome in ("killed", "waived") and not args.keep:
+        if outcome in ("killed", "waived", "equivalent") and not args.keep:
             shutil.rmtree(folder)
 
     print()
@@ -614,7 +641,7 @@ def run(args):
     for row, outcome, _ in outcomes:
         note = f"  ({waived[row['id']]})" if outcome == "waived" else ""
         print(f"{row['id']:>3} {row['unit']:6} {row['kind']:8} {row['operator']:22} {row['test']:12} {outcome}{note}")
-    passed = sum(1 for _, outcome, _ in outcomes if outcome in ("killed", "waived"))
+    passed = sum(1 for _, outcome, _ in outcomes if outcome in ("killed", "waived", "equivalent"))
     failed = len(outcomes) - passed
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

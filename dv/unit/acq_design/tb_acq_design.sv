@@ -126,11 +126,13 @@ module tb_acq_design;
   endfunction
 
   // RING BUSES
-  // A round every 256 cycles. Round r shows GLONASS block r and GPS block (r - 1) / 2.
+  // A round every 256 cycles. Round r shows GLONASS block r and GPS block (r - 1) / 2. From round
+  // lost_round on, every GLONASS ring shows block r + 1, so block lost_round is never shown.
   ring_bus_t   [NUM_RING-1:0] bus;
   sched_time_t                sched_time;
   int unsigned                round_q;
   int unsigned                cycle_q;
+  int unsigned                lost_round = 32'hFFFF_FFFF;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +160,8 @@ module tb_acq_design;
         band_e  band;
         longint block;
         band  = band_e'(ring % 2);
-        block = band == BAND_GLO ? longint'(round_q) : (longint'(round_q) - 1) / 2;
+        block = band == BAND_GLO ? longint'(round_q) + longint'(round_q >= lost_round)
+                                 : (longint'(round_q) - 1) / 2;
         if (band == BAND_GLO || round_q >= 1) begin
           bus[ring].valid = 1'b1;
           bus[ring].block = BLOCK_W'(block);
@@ -586,6 +589,54 @@ module tb_acq_design;
              name, length, first_block, start, phase);
   endtask
 
+  // A GLONASS capture whose ring bus skips a block. It must end with done and rejected set,
+  // complete and busy clear, and the next search must be refused.
+  task automatic lost_block_capture(input int unsigned ant, input int unsigned length,
+                                    input string name);
+    snap_cfg_t cfg;
+    acq_cfg_t search;
+    int unsigned count_before;
+    cfg = '0;
+    cfg.antenna = ANT_W'(ant);
+    cfg.band = BAND_GLO;
+    cfg.fdma = FDMA_W'(1);
+    cfg.length = 17'(length);
+    cfg.half = 1'b1;
+    pulse_snap_start(cfg);
+    @(negedge clk);
+    if (!snap_busy) fail({name, ": capture not started"});
+
+    // Lose the block of the fourth round from now, well after the first block is taken
+    lost_round = round_q + 4;
+    do @(negedge clk); while (!(round_q == lost_round && cycle_q == 0));
+    if (!snap_busy || snap_done) fail({name, ": capture not running when the block is lost"});
+    if (bus[2*ant+int'(BAND_GLO)].block != BLOCK_W'(lost_round + 1)) begin
+      fail({name, ": the bus does not skip a block"});
+    end
+    @(negedge clk);
+    if (!snap_done) fail({name, ": no done pulse in the cycle after the skipped block"});
+    @(negedge clk);
+    if (snap_busy || snap_status.busy || !snap_status.done || !snap_status.rejected
+        || snap_status.complete) begin
+      fail($sformatf("%s: busy %0b, status busy %0b done %0b rejected %0b complete %0b", name,
+                     snap_busy, snap_status.busy, snap_status.done, snap_status.rejected,
+                     snap_status.complete));
+    end
+
+    // A search on the cut capture is refused
+    search = '0;
+    search.band = BAND_GLO;
+    search.lag_count = 1;
+    search.bin_count = 1;
+    search.coherent = 1;
+    search.noncoherent = 1;
+    count_before = acq_refused;
+    pulse_acq_start(search);
+    expect_acq_refused(count_before, {name, ": search on a capture that lost a block not refused"});
+    if (acq_busy) fail({name, ": search started on a capture that lost a block"});
+    $display("%s: capture ended at lost block %0d", name, lost_round);
+  endtask
+
   // One search, checked against the reference, the truth and the cycle budget
   task automatic search(input acq_cfg_t cfg, input int unsigned true_lag, input int true_bin,
                         input bit with_reference, input string name);
@@ -872,6 +923,10 @@ module tb_acq_design;
     cfg.coherent = 1;
     cfg.noncoherent = 2;
     search(cfg, lag, -1, 1'b1, "glonass search");
+
+    // Lost block, then a clean capture from the shifted block count
+    lost_block_capture(0, 4000, "glonass capture with a lost block");
+    capture(0, BAND_GLO, 2, 1'b1, 500, "glonass capture after the lost block");
 
 `endif
 

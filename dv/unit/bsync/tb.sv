@@ -438,6 +438,26 @@ module tb;
     if (rst_n && sync) sync_seen++;
   end
 
+  // RAM WRITES DURING THE CLEAR
+  // Dumps wait until init_done, so in the clear after every reset the unit may write zeros to the
+  // state RAM only. The RAM write ports are probed, because a stray write before the clear ends
+  // shows nowhere else.
+  int clear_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_cycles = 0;
+    end else if (!init_done) begin
+      clear_cycles++;
+      if (dut.hist_we !== 1'b0)
+        fail($sformatf("histogram RAM write in clear cycle %0d", clear_cycles));
+      if (dut.batch_we !== '0)
+        fail($sformatf("batch RAM write in clear cycle %0d", clear_cycles));
+      if (dut.state_we === 1'b1 && dut.state_wdata !== '0)
+        fail($sformatf("state RAM written with a non-zero word in clear cycle %0d", clear_cycles));
+    end
+  end
+
   // REGISTER ACCESS
   task automatic read_word(int slot, int word, bit write, output logic [31:0] data,
                            output bit error);
@@ -488,6 +508,53 @@ module tb;
     end
     return -1;
   endfunction
+
+  // RESET IN TRAFFIC
+  // Resets the unit in the middle of a burst of dumps. Afterwards no record, SYNC pulse or commit
+  // may appear, and every slot must read as after the first reset.
+  task automatic reset_in_traffic();
+    tb_dump_t burst[$];
+    tb_dump_t d;
+    int unsigned syncs_before;
+    int unsigned records_before;
+    for (int ms = 0; ms < 100 && burst.size() < 24; ms++) begin
+      for (int s = 0; s < NUM_SLOT; s++) begin
+        if (setup[s].active && !engine[s].stopped && engine_step(s, d)) burst.push_back(d);
+      end
+    end
+    if (burst.size() < 24) fail($sformatf("only %0d dumps for the reset in traffic", burst.size()));
+    fork
+      send(burst);
+      repeat (burst.size() / 2) @(posedge clk);
+    join_any
+    disable fork;
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    dump = '0;
+    dump_take = 1'b0;
+    reg_req = '0;
+    rsp_pending = 0;
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < NUM_SLOT; s++) model[s] = new(s);
+    syncs_before = sync_seen;
+    records_before = records_seen;
+    rst_n <= 1'b1;
+
+    fork
+      wait (init_done);
+      repeat (200) @(posedge clk);
+    join_any
+    disable fork;
+    if (!init_done || clear_cycles != NUM_SLOT)
+      fail($sformatf("init_done after %0d cycles of clear, expected %0d", clear_cycles, NUM_SLOT));
+    repeat (50) @(posedge clk);
+    if (sync_seen != syncs_before || records_seen != records_before || rec_valid)
+      fail("SYNC pulse or record after the reset in traffic");
+    for (int s = 0; s < NUM_SLOT; s++) check_registers(s);
+    $display("reset after %0d of %0d dumps, clear took %0d cycles", burst.size() / 2, burst.size(),
+             clear_cycles);
+  endtask
 
   // SCENARIO
   function automatic void add_slot(int slot, bit glo, int amplitude, int frame, int edge_residue,
@@ -792,6 +859,8 @@ module tb;
         "records held at once %0d, of slot 20 at its re-arm %0d, sync epochs: 38 at %0d, 44 at %0d, 12 at %0d, 27 at %0d",
         held_records, rearm_records, model[38].sync_epoch, model[44].sync_epoch,
         model[12].sync_epoch, model[27].sync_epoch);
+
+    reset_in_traffic();
     if (errors == 0) $display("TEST PASSED: unit_bsync");
     else $display("TEST FAILED: unit_bsync with %0d errors", errors);
     $finish;
