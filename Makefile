@@ -55,3 +55,51 @@ print-tools:
 
 clean:
 	rm -rf build
+
+# ACQUISITION TARGETS
+# Full-length runs of the search, clone and handover targets outside CI, the top-level ones in the
+# simulator, which runs them several times faster than the Verilator build. Each run prints its
+# figure on a line that starts with FIGURE.
+ACQ_BUILD := $(or $(LMK_BUILD),build/test)
+ACQ_UNIT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
+
+.PHONY: acq-targets
+
+acq-targets:
+	@mkdir -p $(ACQ_BUILD)/unit_acq_long
+	verilator $(ACQ_UNIT_FLAGS) --top-module tb_acq --Mdir $(ACQ_BUILD)/unit_acq_long -o sim -f dv/unit/acq/acq.f > $(ACQ_BUILD)/unit_acq_long/build.log 2>&1
+	$(ACQ_BUILD)/unit_acq_long/sim +LONG +SEED=1 > $(ACQ_BUILD)/unit_acq_long_1.log 2>&1; \
+	unit=$$?; \
+	$(PYTHON) scripts/run_tests.py --list dv/tests/acq_targets.txt --sim-run "$(SIM_RUN)" --simulator; \
+	top=$$?; \
+	grep -h '^FIGURE' $(ACQ_BUILD)/unit_acq_long_1.log $(ACQ_BUILD)/acq_*_full_1.log; \
+	test $$unit -eq 0 -a $$top -eq 0
+
+# LOOP TARGETS
+# Full-length closed-loop campaigns of the tracking-loop targets around the lmk_loop RTL, and the
+# fixed-point bounds. Each run prints its figure with its target on a line that starts with FIGURE.
+LOOP_BUILD := $(or $(LMK_BUILD),build/test)
+LOOP_UNIT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
+LOOP_CAMPAIGNS := noiseless sigma step slip queue
+
+.PHONY: loop-targets
+
+loop-targets:
+	@mkdir -p $(LOOP_BUILD)/unit_loop_closed_long
+	verilator $(LOOP_UNIT_FLAGS) --top-module tb_loop_closed --Mdir $(LOOP_BUILD)/unit_loop_closed_long -o sim -f dv/unit/loop_closed/loop_closed.f > $(LOOP_BUILD)/unit_loop_closed_long/build.log 2>&1
+	status=0; \
+	for campaign in $(LOOP_CAMPAIGNS); do \
+	  $(LOOP_BUILD)/unit_loop_closed_long/sim +FULL +ONLY=$$campaign +SEED=$(SEED) > $(LOOP_BUILD)/loop_$${campaign}_full.log 2>&1 || status=1; \
+	done; \
+	$(PYTHON) dv/py/loop_bounds.py > $(LOOP_BUILD)/loop_bounds.log 2>&1 || status=1; \
+	$(PYTHON) scripts/run_tests.py --list dv/tests/loop_targets.txt --sim-run "$(SIM_RUN)" || status=1; \
+	grep -h '^FIGURE' $(foreach campaign,$(LOOP_CAMPAIGNS),$(LOOP_BUILD)/loop_$(campaign)_full.log) $(LOOP_BUILD)/loop_bounds.log \
+	  $(LOOP_BUILD)/sim_target_ttime_1.log $(LOOP_BUILD)/sim_target_ttime_sigma_1.log; \
+	test $$status -eq 0
+
+# FULL-LENGTH TOP-LEVEL RUNS
+# The long versions of the loop and bit synchronization tests, outside CI.
+.PHONY: test-full
+
+test-full:
+	$(PYTHON) scripts/run_tests.py --list dv/tests/tests_full.txt --sim-run "$(SIM_RUN)" --sim-random-start "$(call SIM_RANDOM_START,SEED)"

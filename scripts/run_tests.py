@@ -12,7 +12,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 COVERAGE = os.path.join(BUILD, "coverage")
-TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_")
+TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_", "target_")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-j", "0", "--x-assign", "unique", "--x-initial", "unique",

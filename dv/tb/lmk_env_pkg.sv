@@ -22,5 +22,6 @@ package lmk_env_pkg;
   `include "lmk_record.svh"
   `include "lmk_host.svh"
   `include "lmk_env.svh"
+  `include "lmk_acq_env.svh"
 
 endpackage

@@ -7,4 +7,5 @@ dv/tb/lmk_axi_if.sv
 dv/tb/lmk_env_pkg.sv
 dv/model/lmk_model_pkg.sv
 dv/tests/lmk_tests_pkg.sv
+dv/tb/lmk_snap_probe.sv
 dv/tb/tb_top.sv

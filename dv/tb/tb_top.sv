@@ -90,6 +90,7 @@ module tb_top;
         end
         else if (name.substr(0, 4) == "loop_") lmk_loop_tests::run(name, env, found);
         else if (name.substr(0, 3) == "acq_") lmk_acq_tests::run(name, env, found);
+        else if (name.substr(0, 6) == "target_") lmk_target_tests::run(name, env, found);
 `endif
       end
       begin

@@ -12,6 +12,7 @@ package lmk_tests_pkg;
   `include "lmk_track_tests.svh"
   `include "lmk_loop_tests.svh"
   `include "lmk_acq_tests.svh"
+  `include "lmk_target_tests.svh"
 `endif
 
 endpackage

@@ -260,14 +260,32 @@ module lmk_corr_nco
   assign near0.dec = pair_epoch_near[1];
   assign near0.inc = pair_epoch_near[3];
   assign near0.inc2 = pair_epoch_near[4];
+  // Ranks run from 0 to 3, so every read below stays inside the seven counts.
   always_comb begin
     near1 = '0;
-    // Check the index before the read so that synthesis sees it bounded
-    if (32'(rank0) + 3 < NUM_PAIR_EPOCH) begin
-      near1.dec = pair_epoch_near[rank0];
-      near1.inc = pair_epoch_near[rank0+3'd2];
-      near1.inc2 = pair_epoch_near[rank0+3'd3];
-    end
+    unique case (rank0)
+      3'd0: begin
+        near1.dec = pair_epoch_near[0];
+        near1.inc = pair_epoch_near[2];
+        near1.inc2 = pair_epoch_near[3];
+      end
+      3'd1: begin
+        near1.dec = pair_epoch_near[1];
+        near1.inc = pair_epoch_near[3];
+        near1.inc2 = pair_epoch_near[4];
+      end
+      3'd2: begin
+        near1.dec = pair_epoch_near[2];
+        near1.inc = pair_epoch_near[4];
+        near1.inc2 = pair_epoch_near[5];
+      end
+      3'd3: begin
+        near1.dec = pair_epoch_near[3];
+        near1.inc = pair_epoch_near[5];
+        near1.inc2 = pair_epoch_near[6];
+      end
+      default: ;
+    endcase
   end
 
   // CODE SUMS

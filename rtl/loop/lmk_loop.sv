@@ -150,15 +150,24 @@ module lmk_loop
   logic                   read_write_q;
   unit_rsp_t              rsp_q;
   logic      [      31:0] rdata;
+  logic                   sticky;
+  logic   [REFUSED_W-1:0] refused_count;
 
   always_comb begin
     rdata = '0;
+    sticky = 1'b0;
+    refused_count = '0;
+    // Check the index before the read so that synthesis sees it bounded
+    if (read_slot_q < SLOT_W'(NUM_SLOT)) begin
+      sticky = sticky_q[read_slot_q];
+      refused_count = refused_q[read_slot_q];
+    end
     unique case (read_word_q)
       4'd0: begin
         rdata[0] = state_rdata.phase_lock;
         rdata[1] = state_rdata.power_lock;
         rdata[2] = state_rdata.lost;
-        rdata[3] = sticky_q[read_slot_q];
+        rdata[3] = sticky;
         rdata[5:4] = state_rdata.stage;
         rdata[31:16] = state_rdata.timer;
       end
@@ -167,7 +176,7 @@ module lmk_loop
       4'd3: rdata = 32'(state_rdata.fll_disc);
       4'd4: rdata = 32'(state_rdata.dll_disc);
       4'd5: rdata = 32'(state_rdata.amb);
-      4'd7: rdata[REFUSED_W-1:0] = refused_q[read_slot_q];
+      4'd7: rdata[REFUSED_W-1:0] = refused_count;
       default: ;
     endcase
   end

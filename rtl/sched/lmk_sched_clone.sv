@@ -115,7 +115,17 @@ module lmk_sched_clone
 
   assign source_life = (req_q.source < SLOT_W'(NUM_SLOT)) ? life_i[req_q.source] : '0;
   assign target_life = (req_q.target < SLOT_W'(NUM_SLOT)) ? life_i[req_q.target] : '0;
-  assign store = store_i[slot_engine(req_q.source)];
+  logic [ENGINE_W-1:0] source_engine;
+
+  assign source_engine = slot_engine(req_q.source);
+
+  always_comb begin
+    store = '0;
+    // Check the index before the read so that synthesis sees it bounded
+    if (source_engine < ENGINE_W'(NUM_ENGINE)) begin
+      store = store_i[source_engine];
+    end
+  end
   assign source_running = (source_life.state == SLOT_RUNNING);
   assign target_busy = (target_life.state == SLOT_ARMED) || (target_life.state == SLOT_RUNNING)
       || ((target_life.state == SLOT_FAULTED) && target_life.fault_report);

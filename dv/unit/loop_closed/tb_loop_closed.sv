@@ -1,0 +1,765 @@
+// Closed-loop testbench of the tracking loops around a per-sample engine model.
+module tb_loop_closed;
+  import lmk_pkg::*;
+  import lmk_ctx_pkg::*;
+  import lmk_cfg_pkg::*;
+  import loop_closed_pkg::*;
+
+  localparam longint unsigned WATCHDOG_DEFAULT = 400_000_000;
+  localparam int unsigned BUDGET = 400;
+  localparam int unsigned QUEUE_LIMIT = 96;
+  localparam int unsigned COMMIT_WAIT = 5000;
+  localparam int unsigned IDLE_LATENCY = 74;
+  localparam int unsigned DYNAMIC_LOSS_MS = 500;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  `include "lmk_watchdog.svh"
+
+  dump_t        dump;
+  logic         dump_take;
+  clone_event_t clone;
+  loop_cfg_t    cfg;
+  rate_commit_t commit;
+  logic         commit_ready;
+  commit_rsp_t  commit_rsp;
+  unit_req_t    reg_req;
+  logic         reg_ready;
+  unit_rsp_t    reg_rsp;
+  logic         init_done;
+  logic         lock_lost;
+  logic         overflow;
+
+  lmk_loop dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dump_i         (dump),
+      .dump_take_i    (dump_take),
+      .clone_i        (clone),
+      .cfg_i          (cfg),
+      .commit_o       (commit),
+      .commit_ready_i (commit_ready),
+      .commit_rsp_i   (commit_rsp),
+      .reg_req_i      (reg_req),
+      .reg_req_ready_o(reg_ready),
+      .reg_rsp_o      (reg_rsp),
+      .init_done_o    (init_done),
+      .lock_lost_o    (lock_lost),
+      .overflow_o     (overflow)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("%%Error: %0t %s", $time, text);
+  endfunction
+
+  // PROFILES
+  // Pull-in (0) and dynamic (1) as tabled in the loop specification
+  function automatic loop_cfg_t profiles();
+    loop_cfg_t c = '0;
+    c.profile[0].pll_order = 2'd2;
+    c.profile[0].fll = 1'b1;
+    c.profile[0].pll_k[0] = 762921;
+    c.profile[0].pll_k[1] = 942405;
+    c.profile[0].pll_k[2] = 0;
+    c.profile[0].fll_k[0] = 43198337;
+    c.profile[0].fll_k[1] = 273745;
+    c.profile[0].dll_k = 439805;
+    c.profile[1].pll_order = 2'd3;
+    c.profile[1].ambiguity = 1'b1;
+    c.profile[1].fll = 1'b1;
+    c.profile[1].pll_k[0] = 4658893;
+    c.profile[1].pll_k[1] = 11457992;
+    c.profile[1].pll_k[2] = 101799;
+    c.profile[1].fll_k[0] = 10687488;
+    c.profile[1].fll_k[1] = 16888;
+    c.profile[1].dll_k = 109951;
+    c.profile[0].lock_threshold = 6656;
+    c.profile[0].loss_time = 100;
+    c.profile[1].lock_threshold = 6656;
+    c.profile[1].loss_time = DYNAMIC_LOSS_MS;
+    return c;
+  endfunction
+
+  // ENGINES
+  slot_engine      engines[NUM_SLOT];
+
+  // COMMIT PORT AND MONITORS
+  // Ready is random, and every commit taken is answered four to six cycles later, as the
+  // scheduler does. The scheduler's refusal rules are checked by the engine of the slot.
+  typedef struct {
+    dump_t           dump;
+    longint unsigned cycle;
+    bit              idle;    // nothing queued, processed or owed when taken
+  } taken_t;
+
+  longint unsigned cycle_count = 0;
+  taken_t          taken[$];
+  int unsigned     outstanding = 0;
+  int unsigned     queue_peak = 0;
+  longint unsigned last_rsp_cycle = 0;
+  int unsigned     latency_max = 0;
+  int unsigned     latency_min = 0;
+  int unsigned     idle_late = 0;
+  int unsigned     service_max = 0;
+  int unsigned     commits_seen = 0;
+  int unsigned     refusals = 0;
+  int unsigned     lost_pulses = 0;
+  int unsigned     drops = 0;
+  bit              offered = 0;
+  int              rsp_wait = -1;
+  bit              rsp_refused;
+
+  always @(negedge clk) commit_ready <= $urandom_range(3) != 0;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    commit_rsp <= '0;
+    if (!rst_n) begin
+      rsp_wait = -1;
+      offered = 0;
+    end else begin
+      if (rsp_wait == 0) begin
+        commit_rsp.valid <= 1'b1;
+        commit_rsp.refused <= rsp_refused;
+        last_rsp_cycle = cycle_count + 1;
+      end
+      if (rsp_wait >= 0) rsp_wait--;
+
+      if (dump_take && dump.valid) begin
+        taken_t t;
+        t.dump = dump;
+        t.cycle = cycle_count;
+        t.idle = outstanding == 0 && rsp_wait < 0 && !commit.valid;
+        taken.push_back(t);
+        outstanding++;
+        if (outstanding > queue_peak) queue_peak = outstanding;
+      end
+
+      if (commit.valid && !offered) begin
+        taken_t t;
+        int unsigned latency;
+        int unsigned service;
+        longint unsigned start;
+        offered = 1;
+        commits_seen++;
+        if (taken.size() == 0) fail($sformatf("commit for slot %0d without a dump", commit.slot));
+        else begin
+          t = taken.pop_front();
+          outstanding--;
+          latency = int'(cycle_count - t.cycle);
+          start = (t.cycle > last_rsp_cycle) ? t.cycle : last_rsp_cycle;
+          service = int'(cycle_count - start);
+          if (latency > latency_max) latency_max = latency;
+          if (latency_min == 0 || latency < latency_min) latency_min = latency;
+          if (t.idle && latency != IDLE_LATENCY) begin
+            idle_late++;
+            if (idle_late <= 3)
+              fail($sformatf("slot %0d commit %0d cycles after its dump was taken by an idle unit, expected %0d (loop specification, Timing)",
+                             commit.slot, latency, IDLE_LATENCY));
+          end
+          if (service > service_max) service_max = service;
+          check_commit(t.dump, commit);
+          if (trace) $display("trace commit slot %0d epoch %0d latency %0d service %0d outstanding %0d", commit.slot,
+                              t.dump.epoch, latency, service, outstanding);
+        end
+      end
+
+      if (commit.valid && commit_ready) begin
+        bit ok = 0;
+        if (rsp_wait >= 0) fail("commit taken while a response is owed");
+        if (engines[commit.slot] != null) ok = engines[commit.slot].take_commit(commit);
+        if (!ok) begin
+          refusals++;
+          fail($sformatf("commit of slot %0d generation %0d refused by the scheduler rules",
+                         commit.slot, commit.generation));
+        end
+        rsp_refused = !ok;
+        rsp_wait = ok ? 3 + $urandom_range(2) : 3;
+        offered = 0;
+      end
+
+      if (lock_lost) lost_pulses++;
+      if (overflow) drops++;
+    end
+  end
+
+  // Commit fields that follow from the dump alone
+  function automatic void check_commit(dump_t d, rate_commit_t c);
+    if (c.slot != d.slot || c.generation != d.generation)
+      fail($sformatf("commit slot %0d gen %0d for a dump of slot %0d gen %0d", c.slot,
+                     c.generation, d.slot, d.generation));
+    if (c.rate_b.target != d.epoch + 32'(d.setting.int_len))
+      fail($sformatf("slot %0d commit target %0d, expected epoch %0d + %0d (loop specification, Commit)",
+                     c.slot, c.rate_b.target, d.epoch, d.setting.int_len));
+    if (c.rate_b.code_step[15])
+      fail($sformatf("slot %0d commit with a negative code step (rate_b %h), where P >>> 33 cannot be below 0 (loop specification, Filters)",
+                     c.slot, c.rate_b));
+  endfunction
+
+  // BUS AND REGISTER DRIVERS
+  task automatic reset_unit();
+    dump = '0;
+    dump_take = 1'b0;
+    clone = '0;
+    reg_req = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    taken.delete();
+    outstanding = 0;
+    queue_peak = 0;
+    latency_max = 0;
+    latency_min = 0;
+    idle_late = 0;
+    service_max = 0;
+    commits_seen = 0;
+    refusals = 0;
+    lost_pulses = 0;
+    drops = 0;
+    last_rsp_cycle = 0;
+    foreach (engines[s]) engines[s] = null;
+    wait (init_done);
+    @(negedge clk);
+  endtask
+
+  task automatic send(input dump_t d);
+    @(negedge clk);
+    dump = d;
+    dump_take = 1'b1;
+    @(negedge clk);
+    dump = '0;
+    dump_take = 1'b0;
+  endtask
+
+  // Clocks until every dump taken has its commit answered
+  task automatic drain();
+    int unsigned wait_cycles = 0;
+    while ((outstanding > 0 || commit.valid || rsp_wait >= 0) && wait_cycles < COMMIT_WAIT * 64) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (outstanding > 0) fail($sformatf("%0d dumps without a commit after %0d cycles", outstanding, wait_cycles));
+  endtask
+
+  task automatic read_word(input int unsigned slot, input int unsigned word, output logic [31:0] data);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.slot = SLOT_W'(slot);
+    reg_req.word = 4'(word);
+    reg_req.write = 1'b0;
+    reg_req.wdata = '0;
+    do @(posedge clk); while (!reg_ready);
+    @(negedge clk);
+    reg_req = '0;
+    while (!reg_rsp.valid) @(posedge clk);
+    data = reg_rsp.rdata;
+  endtask
+
+  // TRACKING RUN
+  typedef struct {
+    band_e       band;
+    bit          noise;
+    real         cn0;
+    real         accel;         // m/s^2 at step_ms
+    int unsigned step_ms;
+    int unsigned pull_ms;       // time in the pull-in profile, 0 = stays there
+    int unsigned total_ms;
+    int unsigned window_ms;     // start of the slip and lock window
+    int unsigned time_from_ms;  // transmission-time window
+    int unsigned time_ms;
+    real         code_error;    // chips at arm
+    real         freq_error;    // Hz at arm
+    real         phase_error;   // cycles at arm
+  } run_cfg_t;
+
+  typedef struct {
+    int unsigned slips;
+    real         phase_peak;    // cycles from the reference
+    real         phase_sigma;
+    int unsigned lock_off;      // dumps in the window without phase or power lock
+    real         unlocked_peak; // longest stretch without lock in the window, s
+    int unsigned lost;          // lock_lost_o pulses in the window, and unlocked at the end
+    real         time_mean;     // ns
+    real         time_sigma;
+    real         time_peak;
+    real         time_rms;      // about the truth
+    real         code_sigma;    // chips
+    int unsigned dumps;
+    int unsigned latency;
+    real         cn0_end;
+    int          amb_end;
+  } run_result_t;
+
+  function automatic string system_name(band_e band);
+    return band == BAND_GPS ? "GPS" : "GLONASS";
+  endfunction
+
+  task automatic run_track(input run_cfg_t rc, input int unsigned seed, output run_result_t res);
+    band_signal      sig;
+    slot_engine      eng;
+    int unsigned     slot;
+    iq_t             samples[BLOCK_LEN];
+    dump_t           dumps[$];
+    longint          blocks;
+    bit              switched = 0;
+    stat             phase = new();
+    stat             ttime = new();
+    stat             code = new();
+    real             ref_phase = 0.0;
+    bit              have_ref = 0;
+    real             window_sum = 0.0;
+    int unsigned     window_n = 0;
+    int              window_level = 0;
+    int unsigned     window_latches;
+    int unsigned     lost_at_window = 0;
+    real             carr_hz;
+    real             unlocked_since = -1.0;
+    logic [31:0]     last_word = '0;
+    bit              in_window = 0;
+    logic [31:0]     word;
+
+    void'($urandom(seed));
+    reset_unit();
+    slot = $urandom_range(NUM_SLOT - 1);
+    if (rc.band == BAND_GPS) sig = new(BAND_GPS, 1 + $urandom_range(31), 0);
+    else sig = new(BAND_GLO, 1, int'($urandom_range(13)) - 7);
+    sig.noise = rc.noise;
+    sig.cn0 = rc.cn0;
+    sig.ttx0 = 0.7 + $urandom_range(999_999) * 1.0e-9 * 20.0;
+    sig.speed = (real'($urandom_range(1600)) - 800.0);
+    sig.phase0 = $urandom_range(999) / 1000.0;
+    sig.accel = ($urandom_range(1) ? 1.0 : -1.0) * rc.accel;
+    sig.step_time = rc.step_ms * 1.0e-3;
+    sig.random_data((rc.total_ms + 2000) / 20 + 100);
+
+    // The code rate is armed from the carrier estimate, as after a search
+    eng = new(slot, rc.band, sig.prn, sig.fdma);
+    engines[slot] = eng;
+    carr_hz = sig.carrier_hz(0.0) + rc.freq_error * (($urandom_range(1) ? 1.0 : -1.0));
+    eng.arm(sig.code_chips(0.0) + rc.code_error * (($urandom_range(1) ? 1.0 : -1.0)),
+            sig.carrier_cycles(0.0) + rc.phase_error * (($urandom_range(1) ? 1.0 : -1.0)),
+            carr_hz, sig.chip_rate * (1.0 + (carr_hz - sig.offset) / sig.carrier), sig.rate, 1, 0);
+    eng.tic_period = longint'(sig.rate / 1000.0);
+    eng.tic_offset = $urandom_range(int'(eng.tic_period) - 1);
+    res = '{default: 0};
+
+    blocks = longint'(rc.total_ms * 1.0e-3 * sig.rate / BLOCK_LEN);
+    window_latches = 20;
+    for (longint b = 0; b < blocks; b++) begin
+      real t = real'(b * BLOCK_LEN) / sig.rate;
+
+      // MODE SWITCH AT A BIT EDGE
+      if (rc.pull_ms > 0 && !switched && t >= rc.pull_ms * 1.0e-3) begin
+        ctx_mode_t m = '0;
+        bit [31:0] target = eng.last_raised + 3;
+        while (target % 20 != 0) target++;
+        m.target = target;
+        m.align = 1'b1;
+        m.ms_in_bit = '0;
+        m.int_len = 5;
+        m.spacing = 4;
+        m.wipe = rc.band == BAND_GLO;
+        m.profile = 1;
+        eng.take_mode(m);
+        switched = 1;
+      end
+
+      sig.block(b, samples);
+      dumps.delete();
+      eng.run_block(b, samples, dumps);
+      foreach (dumps[d]) send(dumps[d]);
+      if (dumps.size() > 0) begin
+        drain();
+        res.dumps += dumps.size();
+        read_word(slot, 0, word);
+        if (trace) $display("trace %.4f lock %08x dumps %0d lost pulses %0d", t, word, res.dumps, lost_pulses);
+        if (t >= rc.window_ms * 1.0e-3) begin
+          if (!in_window) begin
+            in_window = 1;
+            lost_at_window = lost_pulses;
+          end
+          if (!word[0] || !word[1]) begin
+            res.lock_off++;
+            if (unlocked_since < 0) unlocked_since = t;
+            if (t - unlocked_since > res.unlocked_peak) res.unlocked_peak = t - unlocked_since;
+          end else unlocked_since = -1.0;
+          last_word = word;
+        end
+      end
+
+      // LATCHES AGAINST TRUTH
+      while (eng.latches.size() > 0) begin
+        latch_rec_t l = eng.latches.pop_front();
+        real tr = real'(l.sample) / sig.rate;
+        real e = real'($signed(l.carr[63:32])) + real'(l.carr[31:0]) / 4294967296.0 - sig.carrier_cycles(tr);
+        real chips = real'(l.epoch) * sig.length + l.chip + real'(l.frac) / 4294967296.0;
+        if (trace && l.sample % (eng.tic_period * 5) == eng.tic_offset)
+          $display("trace %.4f phase %.4f code %.5f chips", tr, e - ref_phase, chips - sig.code_chips(tr));
+        if (tr >= rc.window_ms * 1.0e-3) begin
+          if (!have_ref) begin
+            window_sum += e;
+            window_n++;
+            if (window_n == window_latches) begin
+              ref_phase = $floor(2.0 * window_sum / window_n + 0.5) / 2.0;
+              have_ref = 1;
+              window_sum = 0.0;
+              window_n = 0;
+            end
+          end else begin
+            real offset = e - ref_phase;
+            phase.add(offset);
+            window_sum += offset;
+            window_n++;
+            // A slip is counted when a 20 ms mean settles within an eighth cycle of another
+            // half-cycle level, so a transient that returns is not counted.
+            if (window_n == window_latches) begin
+              real mean = window_sum / window_n;
+              int level = $rtoi($floor(2.0 * mean + 0.5));
+              real apart = mean - level / 2.0;
+              if (apart < 0) apart = -apart;
+              if (level != window_level && apart < 0.125) begin
+                res.slips += (level > window_level) ? level - window_level : window_level - level;
+                window_level = level;
+              end
+              window_sum = 0.0;
+              window_n = 0;
+            end
+          end
+        end
+        if (tr >= rc.time_from_ms * 1.0e-3 && tr < (rc.time_from_ms + rc.time_ms) * 1.0e-3) begin
+          int unsigned ms = l.ms_in_bit;
+          longint bits = (longint'(l.epoch) - ms) / 20;
+          real ttt;
+          if ((longint'(l.epoch) - ms) % 20 != 0)
+            fail($sformatf("latch epoch %0d with ms-in-bit %0d is off the bit grid", l.epoch, ms));
+          // Coarse term from the bit count, fine term from ms-in-bit and the code phase
+          ttt = 20.0e-3 * bits + 1.0e-3 * ms + (l.chip + real'(l.frac) / 4294967296.0) / (sig.length * 1000.0);
+          ttime.add((ttt - sig.ttx(tr)) * 1.0e9);
+          code.add(chips - sig.code_chips(tr));
+        end
+      end
+    end
+
+    read_word(slot, 1, word);
+    res.cn0_end = word[15:0] / 256.0;
+    read_word(slot, 5, word);
+    res.amb_end = $signed(word[5:0]);
+    if (in_window) res.lost += lost_pulses - lost_at_window;
+    if (!last_word[0] || !last_word[1]) res.lost++;
+    res.phase_peak = phase.peak;
+    res.phase_sigma = phase.sigma();
+    res.time_mean = ttime.mean();
+    res.time_sigma = ttime.sigma();
+    res.time_peak = ttime.peak;
+    res.time_rms = ttime.rms();
+    res.code_sigma = code.sigma();
+    res.latency = latency_max;
+    if (eng.late > 0) fail($sformatf("%0d updates late in the engine", eng.late));
+    if (eng.negative_steps > 0) fail($sformatf("%0d negative code steps applied as none", eng.negative_steps));
+    if (rc.time_ms > 0 && ttime.n == 0) fail("no latch in the transmission-time window");
+    if (phase.n == 0) fail("no latch in the slip window");
+    $display("run %s seed %0d slot %0d: dumps %0d slips %0d phase peak %.3f sigma %.4f cyc, lock off %0d (longest %.0f ms), lost %0d, time mean %.2f sigma %.2f peak %.2f ns (%0d latches), C/N0 %.1f dB-Hz, K %0d, latency %0d",
+             system_name(rc.band), seed, slot, res.dumps, res.slips, res.phase_peak, res.phase_sigma,
+             res.lock_off, res.unlocked_peak * 1000.0, res.lost, res.time_mean, res.time_sigma, res.time_peak, ttime.n, res.cn0_end,
+             res.amb_end, res.latency);
+  endtask
+
+  // QUEUE RUN
+  // 48 slots at 1 ms, odd slots on one GLONASS signal and even slots on one GPS signal with the
+  // same epoch times, so every millisecond brings 48 dumps within two rounds. The dumps of a
+  // phase are offered one per cycle from cycle 8 of the next phase, after the engines' write-back.
+  task automatic run_queue(input int unsigned total_ms, input int unsigned seed);
+    band_signal  gps;
+    band_signal  glo;
+    iq_t         glo_samples[BLOCK_LEN];
+    iq_t         gps_samples[BLOCK_LEN];
+    dump_t       pending[$];
+    int unsigned due[$];
+    longint      rounds;
+    int unsigned dumps_total = 0;
+    logic [31:0] word;
+    int unsigned unlocked = 0;
+
+    void'($urandom(seed));
+    reset_unit();
+    gps = new(BAND_GPS, 1 + $urandom_range(31), 0);
+    glo = new(BAND_GLO, 1, int'($urandom_range(13)) - 7);
+    gps.cn0 = 45.0;
+    glo.cn0 = 45.0;
+    gps.ttx0 = 0.7 + $urandom_range(999) * 1.0e-6;
+    glo.ttx0 = gps.ttx0;
+    gps.random_data(total_ms / 20 + 20);
+    glo.random_data(total_ms / 20 + 20);
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      band_signal sig = (s % 2) ? glo : gps;
+      engines[s] = new(s, sig.band, sig.prn, sig.fdma);
+      engines[s].arm(sig.code_chips(0.0), sig.carrier_cycles(0.0), sig.carrier_hz(0.0), sig.code_hz(0.0),
+                     sig.rate, 1, 0);
+    end
+
+    rounds = longint'(total_ms * 1.0e-3 * glo.rate / BLOCK_LEN);
+    for (longint r = 0; r < rounds; r++) begin
+      bit gps_new = r % 2 == 1;
+      glo.block(r, glo_samples);
+      if (gps_new) gps.block(r / 2, gps_samples);
+      for (int p = 0; p < NUM_PHASE; p++) begin
+        for (int e = 0; e < NUM_ENGINE; e++) begin
+          int s = p * NUM_ENGINE + e;
+          dump_t out[$];
+          if (s % 2) engines[s].run_block(r, glo_samples, out);
+          else if (gps_new) engines[s].run_block(r / 2, gps_samples, out);
+          foreach (out[d]) begin
+            pending.push_back(out[d]);
+            due.push_back(PHASE_CYCLES * (p + 1) + 8 + e);
+          end
+        end
+      end
+
+      // ROUND ON THE BUS
+      if (pending.size() > 0 || outstanding > 0 || commit.valid || rsp_wait >= 0) begin
+        int unsigned carry = 0;
+        for (int c = 0; c < int'(ROUND_CYCLES); c++) begin
+          if (pending.size() > 0 && due[0] <= c) begin
+            dump = pending.pop_front();
+            void'(due.pop_front());
+            dump_take = 1'b1;
+            dumps_total++;
+          end else begin
+            dump = '0;
+            dump_take = 1'b0;
+          end
+          @(negedge clk);
+        end
+        dump = '0;
+        dump_take = 1'b0;
+        // Dumps of phase 3 leave in the next round
+        foreach (due[i]) due[i] = (due[i] >= ROUND_CYCLES) ? due[i] - ROUND_CYCLES : 0;
+      end
+    end
+    while (pending.size() > 0) begin
+      send(pending.pop_front());
+      dumps_total++;
+    end
+    drain();
+
+    for (int s = 0; s < NUM_SLOT; s++) begin
+      read_word(s, 0, word);
+      if (!word[0]) unlocked++;
+    end
+    $display("queue seed %0d: %0d dumps over %0d ms, %0d commits, peak %0d, latency max %0d, service max %0d cycles, overflow %0d, slots without phase lock at the end %0d",
+             seed, dumps_total, total_ms, commits_seen, queue_peak, latency_max, service_max, drops, unlocked);
+    $display("FIGURE loop cycles per dump (commit after its dump or the previous response, worst case): %0d, target at most %0d, 48 slots at 1 ms over %0d ms",
+             service_max, BUDGET, total_ms);
+    $display("FIGURE loop dump_take to commit valid: %0d cycles from an idle unit, %0d at most behind the burst, 48 slots at 1 ms over %0d ms",
+             latency_min, latency_max, total_ms);
+    $display("FIGURE loop queue peak depth (dumps taken and not yet answered by a commit): %0d, limit %0d (no overflow), 48 slots at 1 ms over %0d ms",
+             queue_peak, QUEUE_LIMIT, total_ms);
+    if (service_max > BUDGET) fail($sformatf("cycles per dump %0d above the budget of %0d (loop specification, Queue)", service_max, BUDGET));
+    if (queue_peak > QUEUE_LIMIT) fail($sformatf("queue peak %0d above %0d (loop specification, Queue)", queue_peak, QUEUE_LIMIT));
+    if (drops > 0) fail($sformatf("%0d dumps dropped by the queue within the budget (loop specification, Queue)", drops));
+    if (commits_seen != dumps_total) fail($sformatf("%0d commits for %0d dumps", commits_seen, dumps_total));
+    if (unlocked > 0) fail($sformatf("%0d of 48 slots at 45 dB-Hz without phase lock after %0d ms", unlocked, total_ms));
+  endtask
+
+  // CAMPAIGNS
+  function automatic run_cfg_t base_cfg(band_e band);
+    run_cfg_t rc;
+    rc.band = band;
+    rc.noise = 1;
+    rc.cn0 = 45.0;
+    rc.accel = 0.0;
+    rc.step_ms = 1_000_000;
+    rc.pull_ms = 100;
+    rc.total_ms = 500;
+    rc.window_ms = 300;
+    rc.time_from_ms = 0;
+    rc.time_ms = 0;
+    rc.code_error = 0.0;
+    rc.freq_error = 0.0;
+    rc.phase_error = 0.0;
+    return rc;
+  endfunction
+
+  int unsigned seed0;
+  bit          full;
+  bit          trace;
+  int          system_only;   // 0 GPS, 1 GLONASS, -1 both
+  int unsigned seeds_given;
+  string       only;
+
+  function automatic bit want(string name);
+    return only == "" || only == name;
+  endfunction
+
+  initial begin
+    run_cfg_t    rc;
+    run_result_t res;
+    int unsigned seeds;
+    string       note;
+
+    dump = '0;
+    dump_take = 1'b0;
+    clone = '0;
+    reg_req = '0;
+    cfg = profiles();
+    rst_n = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed0)) seed0 = 1;
+    full = $test$plusargs("FULL");
+    trace = $test$plusargs("TRACE");
+    if (!$value$plusargs("SYSTEM=%d", system_only)) system_only = -1;
+    if (!$value$plusargs("SEEDS=%d", seeds_given)) seeds_given = 0;
+    if (!$value$plusargs("ONLY=%s", only)) only = "";
+
+    // NOISELESS TRANSMISSION TIME
+    if (want("noiseless")) begin
+      for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
+        real peak;
+        peak = 0.0;
+        seeds = seeds_given > 0 ? seeds_given : (full ? 4 : 1);
+        for (int n = 0; n < seeds; n++) begin
+          rc = base_cfg(band_e'(sys));
+          // The first full run starts 0.05 chip off and lasts 30 s, because the DLL integrator
+          // settles with a time constant of about 4.5 s in the dynamic profile.
+          rc.noise = 0;
+          rc.pull_ms = 300;
+          rc.total_ms = (full && n == 0) ? 30000 : (full ? 4000 : 2000);
+          rc.window_ms = 500;
+          rc.time_from_ms = rc.total_ms - 200;
+          rc.time_ms = 200;
+          rc.code_error = (full && n == 0) ? 0.05 : 0.0;
+          rc.freq_error = 5.0;
+          rc.phase_error = 0.05;
+          run_track(rc, seed0 * 1000 + 100 + n, res);
+          if (res.time_peak > peak) peak = res.time_peak;
+          if (res.slips > 0) fail($sformatf("%s noiseless run slipped %0d half cycles", system_name(rc.band), res.slips));
+        end
+        note = full ? "30 s from 0.05 chip off, and 4 s armed from truth" : "2 s armed from truth";
+        $display("FIGURE transmission time noiseless %s: peak error %.3f ns, target at most 2 ns, %0d runs, each measured over its last 200 ms (runs of %s)",
+                 system_name(band_e'(sys)), peak, seeds, note);
+        if (peak > 2.0) fail($sformatf("%s noiseless transmission time off by %.3f ns (target 2 ns)", system_name(band_e'(sys)), peak));
+      end
+    end
+
+    // 45 DB-HZ TRANSMISSION TIME
+    if (want("sigma")) begin
+      for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
+        real worst;
+        real bias;
+        real pooled;
+        worst = 0.0;
+        bias = 0.0;
+        pooled = 0.0;
+        seeds = seeds_given > 0 ? seeds_given : (full ? 10 : 1);
+        for (int n = 0; n < seeds; n++) begin
+          rc = base_cfg(band_e'(sys));
+          rc.cn0 = 45.0;
+          rc.pull_ms = 100;
+          rc.total_ms = 500;
+          rc.window_ms = 200;
+          rc.time_from_ms = 300;
+          rc.time_ms = 200;
+          rc.freq_error = 5.0;
+          rc.phase_error = 0.05;
+          run_track(rc, seed0 * 1000 + 200 + n, res);
+          if (res.time_sigma > worst) worst = res.time_sigma;
+          pooled += res.time_rms * res.time_rms;
+          if ((res.time_mean < 0 ? -res.time_mean : res.time_mean) > bias) bias = res.time_mean < 0 ? -res.time_mean : res.time_mean;
+        end
+        $display("FIGURE transmission time at 45 dB-Hz %s: standard deviation %.2f ns (worst of %0d runs), target at most 10 ns; largest mean %.2f ns, error about the truth %.2f ns rms over all runs, 200 ms windows from 300 ms of %0d ms runs",
+                 system_name(band_e'(sys)), worst, seeds, bias, $sqrt(pooled / seeds), rc.total_ms);
+        if (worst > 10.0) fail($sformatf("%s transmission time deviation %.2f ns at 45 dB-Hz (target 10 ns)", system_name(band_e'(sys)), worst));
+      end
+    end
+
+    // 10 G STEP AT 35 DB-HZ
+    if (want("step")) begin
+      for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
+        int unsigned slips;
+        int unsigned lost;
+        int unsigned off;
+        int unsigned bad;
+        real peak;
+        real unlocked;
+        slips = 0;
+        lost = 0;
+        off = 0;
+        bad = 0;
+        peak = 0.0;
+        unlocked = 0.0;
+        seeds = seeds_given > 0 ? seeds_given : (full ? 25 : 1);
+        for (int n = 0; n < seeds; n++) begin
+          rc = base_cfg(band_e'(sys));
+          rc.cn0 = 35.0;
+          rc.accel = 10.0 * GRAVITY;
+          rc.pull_ms = 200;
+          rc.step_ms = full ? 800 : 500;
+          rc.total_ms = full ? 2000 : 1000;
+          rc.window_ms = 400;
+          rc.code_error = 0.1;
+          rc.freq_error = 20.0;
+          rc.phase_error = 0.2;
+          run_track(rc, seed0 * 1000 + 300 + n, res);
+          slips += res.slips;
+          lost += res.lost;
+          off += res.lock_off;
+          if (res.slips > 0 || res.lost > 0) bad++;
+          if (res.phase_peak > peak) peak = res.phase_peak;
+          if (res.unlocked_peak > unlocked) unlocked = res.unlocked_peak;
+        end
+        $display("FIGURE 10 g step at 35 dB-Hz %s: %0d half-cycle slips and %0d lock losses over %0d seeds (%0d runs with either), target none; largest phase excursion %.3f cycle, longest stretch without lock %.0f ms against a loss time of %0d ms, runs of %0d ms with the step at %0d ms",
+                 system_name(band_e'(sys)), slips, lost, seeds, bad, peak, unlocked * 1000.0, DYNAMIC_LOSS_MS, rc.total_ms, rc.step_ms);
+        if (slips > 0 || lost > 0)
+          fail($sformatf("%s 10 g step at 35 dB-Hz: %0d slips, %0d lock losses in %0d of %0d runs", system_name(band_e'(sys)), slips, lost, bad, seeds));
+      end
+    end
+
+    // NOISE-ONLY SLIPS PER PROFILE
+    if (want("slip")) begin
+      for (int prof = 0; prof < 2; prof++) begin
+        for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
+          int unsigned slips;
+          int unsigned lost;
+          int unsigned ms;
+          slips = 0;
+          lost = 0;
+          ms = 0;
+          seeds = seeds_given > 0 ? seeds_given : (full ? 5 : 1);
+          for (int n = 0; n < seeds; n++) begin
+            rc = base_cfg(band_e'(sys));
+            rc.cn0 = 35.0;
+            rc.pull_ms = prof == 0 ? 0 : 200;
+            rc.total_ms = full ? 4000 : 1000;
+            rc.window_ms = 400;
+            rc.phase_error = 0.05;
+            rc.freq_error = 5.0;
+            run_track(rc, seed0 * 1000 + 400 + 10 * prof + n, res);
+            slips += res.slips;
+            lost += res.lost;
+            ms += rc.total_ms - rc.window_ms - 20;
+          end
+          note = (prof == 0) ? "no target for the pull-in profile" : "target none";
+          $display("FIGURE noise-only slips at 35 dB-Hz, profile %0d %s: %0d half-cycle slips and %0d lock losses in %.1f s of tracking (%0d runs), %s",
+                   prof, system_name(band_e'(sys)), slips, lost, ms / 1000.0, seeds, note);
+          if (prof == 1 && (slips > 0 || lost > 0))
+            fail($sformatf("%s dynamic profile slipped %0d half cycles and lost lock %0d times at 35 dB-Hz without dynamics", system_name(band_e'(sys)), slips, lost));
+        end
+      end
+    end
+
+    // QUEUE AND CYCLES PER DUMP
+    if (want("queue")) run_queue(full ? 100 : 20, seed0);
+
+    if (errors == 0) $display("TEST PASSED: unit_loop_closed");
+    else $fatal(1, "unit_loop_closed failed with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
