@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it.
-A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 and R3-2 were found by the tests and kept here because they changed the design.
+A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 to R3-3 were found by the tests and kept here because they changed the design.
+The specifications of the loops, bit synchronization, snapshot, search and clone were reviewed in the same way before their tests ran, which added R4-1 to R4-11.
 Each row gives the failing case, its severity, the fix and the test or run that covers it.
 Test names are those of the test list and can be run alone with ``make test-one TEST=<name>``.
 
@@ -84,7 +85,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - A clone captured just before a code epoch missed the source's epoch, its ms-in-bit step and its update.
      - medium
      - The capture moves to the next write-back when the one-block advance would cross an epoch (tracking section, Clone).
-     - not covered yet, the clone is not built
+     - unit_sched (postponement on an epoch crossing, on exact equality and on a pending epoch); the top-level clone tests of the search and clone list
    * - R2-5
      - A TIC just after a backward code step latched the ms-in-bit of the last epoch raised with the code phase of the epoch before, 1 ms off.
      - high
@@ -94,7 +95,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - Late write responses after a ring restart advanced the new write index over records that were never written.
      - high
      - A restart completes only after every issued burst has its response. Those responses never move the new index, and their records count as dropped.
-     - sys_axi_error and the record proof of the formal flow. sys_rec_restart_drop still reads records of bursts in flight at a restart back after it, which is a listed known issue.
+     - sys_axi_error, sys_rec_restart_drop (which had classified bursts by their response instead of their issue cycle in its host model) and the record proof of the formal flow
    * - R3-1
      - A master strobe stuck high for 70 cycles shifted the rounds against the block completions for good, and every later round counted a ring overrun and raised the error interrupt although no block was lost.
      - medium
@@ -105,3 +106,63 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - high
      - The shared access's completion goes only to its owner, and only for a valid request within the banks.
      - track_words, unit_sched (host contention)
+   * - R3-3
+     - A GLONASS block completing on cycle 0 of the round begun for a waiting block passed that block over without an overrun count, and a second completion in a round whose first came on cycle 0 was counted although nothing was lost.
+     - medium
+     - An overrun is counted for every block that no round replays, with the rings taking the block that completes on cycle 0 (tracking section, Rounds and phases).
+     - track_overrun_round_edge, unit_sched (completions moved onto cycle 0 and extra completions in a round), the scheduler proofs of the formal flow
+   * - R4-1
+     - The loop's frequency-rate integrator held a step per integration, so a clone from a 20 ms source onto a 1 ms target under 3 g ramped the frequency twenty times too fast and lost phase within 17 ms.
+     - high
+     - The integrator is kept per millisecond and added times the integration length, so a clone or a length change keeps the same acceleration.
+     - unit_loop (clone onto 1 ms targets, F moves by A once per ms)
+   * - R4-2
+     - The code rate is quantized to 2^-32 chip per sample and the first-order DLL carried no fraction, so the noiseless code error settled up to 9 ns off on GLONASS and the 2 ns transmission-time target could not be met.
+     - high
+     - The DLL output and the aiding keep their fraction, which is committed as a code phase step, and a slow integrator removes the bias of the rounded starting code rate.
+     - unit_loop (noiseless code bias 0.27 ns GLONASS, 0.00 ns GPS), the transmission-time target runs
+   * - R4-3
+     - A GLONASS clone target started with the meander already wiped, so bit synchronization found the bit edge at mid-bit and never found a time mark.
+     - high
+     - Bit synchronization undoes the wipe before it counts sign changes.
+     - unit_bsync (a GLONASS slot started like a clone, and one armed by the host with the wipe set)
+   * - R4-4
+     - The phase-lock detector was seeded by the dumps before the first phase correction, so after a clone it needed up to 25 dumps to rise and missed the 20 ms clone target.
+     - medium
+     - The averaged powers are seeded by the first tracking dump and averaged faster at first.
+     - unit_loop (phase lock on the first tracking dump)
+   * - R4-5
+     - With the event and error sources always offering, twelve dumps of a phase could take 120 cycles at the record intake, longer than the 64 cycles an engine can hold a dump.
+     - medium
+     - The dump bus gets at least every other record, so its ready follows its valid within five cycles.
+     - the record proof of the formal flow (wait bounds), sys_rec_all_sources, track_all48
+   * - R4-6
+     - A 10 g step drops the phase-lock flag for about 260 ms with the dynamic profile, so "no loss of lock" had no stated meaning.
+     - medium
+     - Loss of lock is the lost flag, raised when every lock detector stays low for LOSS_TIME, and the dynamic profile's worked values set 500 ms.
+     - unit_loop (noiseless 10 g step), the 10 g target runs
+   * - R4-7
+     - A search could run on a capture that ended early or on memory never written since reset, and hand over a wrong code phase.
+     - medium
+     - The snapshot status has a complete bit, set only when a capture runs to its full length, and a search starts only while it is set.
+     - acq_collide (a search after a rejected capture start), unit_acq_design
+   * - R4-8
+     - 2^32 is 16 modulo 20, so bit synchronization slipped 4 ms when the epoch count wrapped.
+     - low
+     - When a dump's epoch count is below the previous one, the stored bit residue steps by 4 modulo 20, which is exact while a slot's dumps are fewer than 2^31 epochs apart.
+     - unit_bsync (GPS and GLONASS slots synchronized before the wrap)
+   * - R4-9
+     - A host mode update in mid-integration made the loop commit from the short dump into a pending rate channel, so the commit was refused and the loop ran open.
+     - low
+     - A short dump makes no commit, and its discriminators use its actual length.
+     - unit_loop (short dump)
+   * - R4-10
+     - A slot disabled while its last dump waits in the loop queue gets a refused commit, which raises an error record although nothing is wrong.
+     - low
+     - None. The refusal is counted and reported as the connections section states, so software can tell it apart by the slot's state.
+     - unit_sched (refusal of a commit for an idle slot)
+   * - R4-11
+     - Symbol records were lost without a count when twelve slots ended a batch in one phase.
+     - low
+     - The symbol record queue holds 64 records in a RAM, more than the worst burst, and an assertion checks that a record never finds it full.
+     - unit_bsync (a held-off intake with up to 17 records waiting)

@@ -560,6 +560,7 @@ class lmk_track_tests;
       "track_words":        track_words(env, name);
       "track_dr1_offsets":  track_dr1_offsets(env, name);
       "track_dr5_overrun":  track_dr5_overrun(env, name);
+      "track_pending_read": track_pending_read(env, name);
       default: found = 1'b0;
     endcase
   endtask
@@ -1529,6 +1530,107 @@ class lmk_track_tests;
           bench.fail($sformatf("slot %0d: dumps %0d input samples apart", slots[k],
                                dumps[i].sample_time - dumps[i-1].sample_time));
     end
+  endtask
+
+  // PENDING EPOCH SEEN BY THE HOST
+  // The code phase crosses into epoch E on the last sample of block B, so E is raised on the
+  // first sample of block B + 1. The CODE and CTRL words are read between the two blocks and
+  // compared with the per-sample rule, and the dump of the next block must carry E once.
+  static task track_pending_read(lmk_env env, string name);
+    localparam int unsigned BLOCKS = 330;  // the run's first epoch falls inside block B
+    localparam int unsigned SLOT = 40;     // phase 3, so the window spans a round boundary
+    lmk_track_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    lmk_model_rec dumps[$];
+    lmk_track_arm_t arm;
+    lmk_ctx_pkg::ctx_code_t code;
+    lmk_ctx_pkg::ctx_ctrl_t ctrl;
+    bit [63:0] word;
+    longint glo_start;
+    longint block;
+    longint position_end;
+    longint chips_end;
+    bit [31:0] epoch_end;
+    int unsigned ms_end;
+    longint unsigned round_b;
+    longint unsigned round_next;
+    longint unsigned read_first;
+    longint unsigned read_last;
+    longint unsigned epoch_sample;
+    int unsigned raised;
+
+    void'(bench.add_glo(3, 123.4, 1500.0));
+    bench.setup();
+    glo_start = bench.block_ahead(BAND_GLO, 12);
+    // Two epochs on, so that the first epoch of the run falls inside the run
+    arm = bench.from_truth(0, 2, glo_start, 1);
+    arm.epoch += 2;
+    lmk_track_bench::place_epoch(arm, BLOCKS * BLOCK_LEN);
+    bench.arm_slot(SLOT, arm);
+    block = glo_start + BLOCKS - 1;
+
+    // Expected words after block B: the code phase has advanced over 64 BLOCKS samples, the last
+    // of which crossed into epoch_end, and the last epoch raised is the one before it
+    position_end = lmk_track_bench::position(GLO_CODE_LEN, arm.epoch, arm.chip, arm.frac)
+                 + longint'(arm.code_rate) * BLOCKS * BLOCK_LEN;
+    chips_end = position_end >>> 32;
+    epoch_end = 32'(chips_end / GLO_CODE_LEN);
+    if (chips_end % GLO_CODE_LEN != 0
+        || position_end - longint'(arm.code_rate) >= (chips_end <<< 32)
+        || epoch_end != arm.epoch + 2)
+      bench.fail("set-up: the crossing is not on the last sample of block B");
+    ms_end = (arm.ms_in_bit + int'(epoch_end - 1 - arm.epoch)) % 20;
+
+    // Read between the write-back of block B and the load of block B + 1
+    round_b = bench.model.predict_round(block);
+    while (env.cycle() < round_b + ROUND_CYCLES + 32) begin
+      longint unsigned left = round_b + ROUND_CYCLES + 32 - env.cycle();
+      env.wait_cycles(left > 2000 ? 2000 : int'(left));
+      round_b = bench.model.predict_round(block);
+    end
+    round_next = bench.model.predict_round(block + 1);
+    read_first = env.cycle();
+    env.host.read_word(SLOT, 3, word);
+    code = word;
+    env.host.read_word(SLOT, 4, word);
+    ctrl = word;
+    read_last = env.cycle();
+    if (read_first < round_b + 3 * PHASE_CYCLES + LOAD_CYCLE + PHASE_CYCLES
+        || read_last >= round_next + 2 * PHASE_CYCLES + LOAD_CYCLE)
+      bench.fail($sformatf("reads on cycles %0d to %0d leave the window from round %0d to %0d",
+                           read_first, read_last, round_b, round_next));
+    $display("%s: block %0d, words read on cycles %0d to %0d: epoch %0d frac %h chip %0d behind %0d ms %0d",
+             name, block, read_first, read_last, code.epoch, code.frac, ctrl.chip, ctrl.behind,
+             ctrl.ms_in_bit);
+    if (code.epoch != epoch_end || code.frac != position_end[31:0])
+      bench.fail($sformatf("CODE reads epoch %0d frac %h, expected epoch %0d frac %h", code.epoch,
+                           code.frac, epoch_end, position_end[31:0]));
+    if (ctrl.chip != 0 || ctrl.behind || ctrl.next_block != 16'(block + 1))
+      bench.fail($sformatf("CTRL reads chip %0d behind %0d next block %0d, expected 0, 0, %0d",
+                           ctrl.chip, ctrl.behind, ctrl.next_block, 16'(block + 1)));
+    if (ctrl.ms_in_bit != 5'(ms_end) || !ctrl.started || ctrl.dump_cnt != 5'(arm.int_len))
+      bench.fail($sformatf("CTRL reads ms_in_bit %0d started %0d dump_cnt %0d, expected %0d, 1, %0d",
+                           ctrl.ms_in_bit, ctrl.started, ctrl.dump_cnt, ms_end, arm.int_len));
+
+    while (env.fe.strobes < (block + 1) * 128 + 3 * 40_000) env.wait_cycles(2000);
+    bench.finish(observed);
+
+    // Epoch E raised once, on the first sample of block B + 1, and the next epoch after it
+    epoch_sample = 2 * BLOCK_LEN * longint'(block + 1);
+    lmk_track_bench::dumps_of(observed, SLOT, dumps);
+    raised = 0;
+    foreach (dumps[d]) begin
+      if (dumps[d].aux == 16'(epoch_end)) begin
+        raised++;
+        if (dumps[d].sample_time != 48'(epoch_sample))
+          bench.fail($sformatf("dump of epoch %0d at input sample %0d, expected %0d", epoch_end,
+                               dumps[d].sample_time, epoch_sample));
+        if (d + 1 < dumps.size() && dumps[d+1].aux != 16'(epoch_end + 1))
+          bench.fail($sformatf("dump after epoch %0d carries epoch %0d", epoch_end, dumps[d+1].aux));
+      end
+    end
+    if (raised != 1) bench.fail($sformatf("%0d dumps carry epoch %0d, expected 1", raised, epoch_end));
+    if (dumps.size() < 2) bench.fail($sformatf("%0d dumps, expected at least 2", dumps.size()));
   endtask
 
 endclass
