@@ -10,7 +10,7 @@ from collections import defaultdict
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-RTL_TESTS = ("unit_", "sys_", "track_")
+RTL_TESTS = ("unit_", "sys_", "track_", "loop_", "acq_", "target_")
 # Package functions get no coverage points from Verilator, so only files holding a module must show up
 MODULE = re.compile(r"^\s*module\b", re.MULTILINE)
 
