@@ -1610,8 +1610,8 @@ class lmk_sys_tests;
 
       lmk_check(recs.size() > 0, $sformatf("round %0d: nothing written after the restart", round));
       foreach (recs[k]) begin
-        lmk_check(recs[k].index == k, $sformatf("round %0d: record %0d read from entry %0d", round,
-                                                k, recs[k].index));
+        lmk_check(recs[k].index == k % env.host.ring_size,
+                  $sformatf("round %0d: record %0d read from entry %0d", round, k, recs[k].index));
         lmk_check(!seen.exists(recs[k].seq), $sformatf("round %0d: seq %0d published twice", round,
                                                        recs[k].seq));
         lmk_check(!in_flight_seq.exists(recs[k].seq),
