@@ -2,6 +2,7 @@
 """Build and run the test list, and print one line per test and a closing count."""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import shlex
@@ -108,6 +109,8 @@ def main():
     parser.add_argument("--sim-run", default="", help="simulator command line prefix")
     parser.add_argument("--sim-random-start", default="", help="simulator options for a random start state")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("LMK_JOBS", max(1, (os.cpu_count() or 2) // 2))),
+                        help="tests run at once after the builds")
     parser.add_argument("--simulator", action="store_true",
                         help="run the unit and top-level tests in the simulator instead of Verilator")
     args = parser.parse_args()
@@ -121,8 +124,18 @@ def main():
         entries = [entry for entry in entries if entry[0] == args.only] or [(args.only, 1, 900)]
 
     built = {}
-    results = []
-    for name, seed, timeout in entries:
+    # Builds come first and one at a time, because each one uses every core.
+    for name, _, _ in entries:
+        if args.simulator and (name in UNIT_BENCHES or name.startswith(TOP_PREFIXES)):
+            continue
+        if name in UNIT_BENCHES and name not in built:
+            flist, top = UNIT_BENCHES[name]
+            built[name] = verilate(name, [flist], top, coverage=args.coverage)
+        elif name.startswith(TOP_PREFIXES) and "top" not in built:
+            built["top"] = verilate("top", ["rtl/lmk_top.f", "dv/tb/lmk_tb.f"], "tb_top", coverage=args.coverage)
+
+    def one(entry):
+        name, seed, timeout = entry
         log = os.path.join(BUILD, f"{name}_{seed}.log")
         ok = False
         cover = []
@@ -193,15 +206,20 @@ def main():
         else:
             with open(log, "w") as out:
                 out.write(f"unknown test kind {name}\n")
-        results.append((name, ok, log))
-        if ok:
-            status = "PASS"
-        elif name in known:
-            status = "KNOWN"
-        else:
-            status = "FAIL"
-        reason = f"  ({known[name]})" if status == "KNOWN" else ""
-        print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}", flush=True)
+        return name, ok, log
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for name, ok, log in pool.map(one, entries):
+            results.append((name, ok, log))
+            if ok:
+                status = "PASS"
+            elif name in known:
+                status = "KNOWN"
+            else:
+                status = "FAIL"
+            reason = f"  ({known[name]})" if status == "KNOWN" else ""
+            print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}", flush=True)
 
     passed = sum(1 for _, ok, _ in results if ok)
     known_failed = sum(1 for name, ok, _ in results if not ok and name in known)
