@@ -183,6 +183,9 @@ class lmk_model_bsync;
     int p_sum = dump.total[2];
     bit contiguous;
     bit issue = 0;
+    int unsigned position;
+    bit wiped;
+    bit sign;
     mode = '0;
 
     // STATUS AND GENERATIONS
@@ -198,10 +201,19 @@ class lmk_model_bsync;
 
     contiguous = state[s].epoch == e - 32'(length);
 
+    // EPOCH WRAP
+    // 2^32 is 16 modulo 20, so the bit grid moves by 4 when the count wraps
+    if (state[s].stage == 3 && e < state[s].epoch) state[s].residue = (state[s].residue + 4) % 20;
+
+    // SIGN AS SENT
+    position = (m + 19) % 20;
+    wiped = state[s].band && position >= 10 && (dump.first ? dump.wipe : state[s].wipe);
+    sign = p_sum[31] ^ wiped;
+
     // BIT-EDGE SEARCH
     if (state[s].stage < 3 && length == 1 && !dump.invalid && contiguous && state[s].piece &&
-        state[s].sign != p_sum[31]) begin
-      int unsigned p = (m + 19) % 20;
+        state[s].sign != sign) begin
+      int unsigned p = position;
       if (state[s].h[p] < 65535) state[s].h[p]++;
       if (state[s].band == 0) begin
         rank(s, p, state[s].h[p]);
@@ -234,7 +246,7 @@ class lmk_model_bsync;
     if (state[s].commit == BSYNC_WANTED && busy_phase != phase_id) begin
       int unsigned offset = (state[s].residue + 20 - e % 20) % 20;
       if (offset < 2) offset += 20;
-      mode.target = e + offset;
+      mode.target = e + 32'(offset);
       mode.int_len = (cfg.int_len >= 1 && cfg.int_len <= 20) ? cfg.int_len : 20;
       mode.profile = 3'(cfg.profile);
       mode.spacing = 3'(dump.spacing);
@@ -257,11 +269,12 @@ class lmk_model_bsync;
     state[s].sample_time = dump.sample_time;
     state[s].wipe = dump.wipe;
     state[s].piece = length == 1 && !dump.invalid;
-    state[s].sign = p_sum[31];
+    state[s].sign = sign;
     return issue;
   endfunction
 
   function void answer(int s, bit accepted);
+    if (state[s].commit != BSYNC_ISSUED) return;
     state[s].commit = accepted ? BSYNC_DONE : BSYNC_REFUSED;
   endfunction
 

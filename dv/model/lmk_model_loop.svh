@@ -19,7 +19,7 @@ typedef struct {
   bit [3:0]  gen;
   bit        band;
   longint    f;                    // 50 bits signed
-  longint    a;
+  longint    a;                    // 50 bits signed, per ms
   bit [31:0] c0;
   longint    r0;                   // signed
   longint    pp_i;
@@ -30,6 +30,14 @@ typedef struct {
   longint    s2;
   longint    pi;
   longint    pq;
+  longint    pt;
+  longint    pd;
+  longint    ml;                   // 32 bits
+  int unsigned nl;
+  int unsigned v;
+  bit [4:0]  el;
+  longint    w;                    // 32 bits signed
+  longint    rc;                   // 33 bits
   bit        phase_lock;
   bit        power_lock;
   bit        lost;
@@ -42,17 +50,19 @@ typedef struct {
   int unsigned refused;
 } lmk_loop_state_t;
 
-// One processed dump, for the tests
+// One processed queue entry, for the tests
 typedef struct {
   int unsigned     slot;
   bit [31:0]       epoch;
   longint unsigned cycle;          // the dump's phase end
+  longint unsigned written;        // state write-back in the model's timing
   lmk_loop_stage_e stage;          // after the dump
   bit              committed;
   bit [31:0]       carr_rate;
   bit [31:0]       code_rate;
   bit [31:0]       target;
   longint          step;
+  longint          code_step;
   longint          eu;
   longint          df;
   longint          dd;
@@ -62,6 +72,7 @@ typedef struct {
   bit              lost;
   int unsigned     timer;
   longint          k;
+  int unsigned     length;         // actual length n
 } lmk_loop_trace_t;
 
 class lmk_model_loop;
@@ -71,47 +82,34 @@ class lmk_model_loop;
   lmk_loop_trace_t   trace[$];
   int unsigned       lock_lost_pulses;
   int unsigned       refused_commits;
+  int unsigned       clone_events;
+  longint unsigned   written;        // write-back cycle of the entry being served, set by the caller
 
   static const longint ATAN[16] = '{131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326,
                                     163, 81, 41, 20, 10, 5};
   static const longint LT[20] = '{2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666,
                                   1633, 1604, 1577, 1551, 1527, 1505, 1484, 1464, 1445};
-  static const longint AID_GLO[14] = '{351582270, 351458561, 351334938, 351211403, 351087954,
+  // Channels -8 to +7 of the 4-bit field
+  static const longint AID_GLO[16] = '{351706067, 351582270, 351458561, 351334938, 351211403, 351087954,
                                        350964592, 350841317, 350718128, 350595026, 350472010,
-                                       350349081, 350226238, 350103480, 349980809};
+                                       350349081, 350226238, 350103480, 349980809, 349858224};
   static const longint AID_GPS = 713968589;
 
   function new();
     foreach (profile[p]) profile[p] = '{default: 0, pll_k: '{0, 0, 0}, fll_k: '{0, 0}};
-    foreach (state[s]) clear(s, 0);
+    foreach (state[s]) begin
+      state[s].lost_sticky = 0;
+      state[s].refused = 0;
+      clear(s, 0);
+    end
   endfunction
 
+  // Sticky LOST and the refused count belong to the window, not to the loop state
   function void clear(int s, bit [3:0] gen);
     bit lost_sticky = state[s].lost_sticky;
     int unsigned refused = state[s].refused;
-    state[s].stage = LOOP_EMPTY;
+    state[s] = '{default: 0, stage: LOOP_EMPTY};
     state[s].gen = gen;
-    state[s].band = 0;
-    state[s].f = 0;
-    state[s].a = 0;
-    state[s].c0 = 0;
-    state[s].r0 = 0;
-    state[s].pp_i = 0;
-    state[s].pp_q = 0;
-    state[s].ep = 0;
-    state[s].k = 0;
-    state[s].s1 = 0;
-    state[s].s2 = 0;
-    state[s].pi = 0;
-    state[s].pq = 0;
-    state[s].phase_lock = 0;
-    state[s].power_lock = 0;
-    state[s].lost = 0;
-    state[s].timer = 0;
-    state[s].cn0 = 0;
-    state[s].dp = 0;
-    state[s].df = 0;
-    state[s].dd = 0;
     state[s].lost_sticky = lost_sticky;
     state[s].refused = refused;
   endfunction
@@ -202,16 +200,106 @@ class lmk_model_loop;
 
   static function longint aid(bit band, int fdma);
     if (band == 1'b0) return AID_GPS;
-    return AID_GLO[fdma + 7];
+    return AID_GLO[(fdma + 8) & 15];
   endfunction
 
-  // DUMP
+  static function longint length_term(int unsigned n);
+    return (n >= 1 && n <= 20) ? LT[n - 1] : LT[0];
+  endfunction
+
+  // CLONE EVENT
+  function void clone(int source, int target, bit [3:0] gen, bit [31:0] freq_offset);
+    lmk_loop_state_t from = state[source];
+    clone_events++;
+    clear(target, gen);
+    state[target].band = from.band;
+    state[target].f = sat(from.f + (longint'($signed(freq_offset)) <<< (16 + from.band)), 50);
+    state[target].a = from.a;
+    state[target].stage = (from.stage == LOOP_EMPTY) ? LOOP_EMPTY : LOOP_CLONED;
+  endfunction
+
+  // POWERS AND LOCK
+  // Squares of 32-bit magnitudes need the full unsigned 64 bits before the shift
+  static function longint square_shifted(longint value);
+    longint unsigned magnitude = value < 0 ? -value : value;
+    return longint'((magnitude * magnitude) >> 8);
+  endfunction
+
+  function void set_powers(int s, longint x_i, longint x_q, longint x_t, longint x_d);
+    state[s].pi = x_i;
+    state[s].pq = x_q;
+    state[s].pt = x_t;
+    state[s].pd = x_d;
+    state[s].v = 0;
+  endfunction
+
+  function void average_powers(int s, longint x_i, longint x_q, longint x_t, longint x_d);
+    state[s].pi = state[s].pi + ((x_i - state[s].pi) >>> state[s].v);
+    state[s].pq = state[s].pq + ((x_q - state[s].pq) >>> state[s].v);
+    state[s].pt = state[s].pt + ((x_t - state[s].pt) >>> state[s].v);
+    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> state[s].v);
+    state[s].v = (state[s].v < 4) ? state[s].v + 1 : 4;
+  endfunction
+
+  function void update_cn0(int s, int unsigned n);
+    longint signal = state[s].pt - state[s].pd;
+    if (signal <= 0 || state[s].pd == 0) state[s].cn0 = 0;
+    else begin
+      longint l = log_domain(signal) - log_domain(state[s].pd) + length_term(n);
+      longint c = (3083 * l) >>> 10;
+      state[s].cn0 = (c < 0) ? 0 : (c > 65535) ? 65535 : int'(c);
+    end
+  endfunction
+
+  function void update_lock(int s, lmk_loop_profile_t prof, int unsigned n);
+    state[s].phase_lock = state[s].pi > 4 * state[s].pq;
+    state[s].power_lock = state[s].cn0 >= prof.lock_threshold;
+    if (state[s].phase_lock && state[s].power_lock) begin
+      state[s].timer = 0;
+      state[s].lost = 0;
+      return;
+    end
+    state[s].timer = (state[s].timer + n > 65535) ? 65535 : state[s].timer + n;
+    if (prof.loss_time != 0 && state[s].timer >= prof.loss_time && !state[s].lost) begin
+      state[s].lost = 1;
+      state[s].lost_sticky = 1;
+      lock_lost_pulses++;
+    end
+  endfunction
+
+  // CODE RATE AND STEP
+  // Returns the committed rate and fills the step, after the new W
+  function bit [31:0] code_rules(int s, bit band, int fdma, longint rc, longint term, int unsigned set_len,
+                                 output longint code_step);
+    longint aiding = (aid(band, fdma) * (rc - state[s].r0)) >>> 24;
+    longint c = (longint'(state[s].c0) <<< 16) + aiding + term + state[s].w;
+    longint rate = c >>> 16;
+    longint fraction = c & 16'hFFFF;
+    longint m = 10_000 * (1 + band) * longint'(set_len);
+    longint p;
+    if (rate < 0) begin
+      rate = 0;
+      fraction = 0;
+    end else if (rate > 64'hFFFF_FFFF) begin
+      rate = 64'hFFFF_FFFF;
+      fraction = 0;
+    end
+    p = state[s].rc + fraction * m;
+    code_step = p >>> 33;
+    state[s].rc = p & ((longint'(1) <<< 33) - 1);
+    return 32'(rate);
+  endfunction
+
+  // QUEUE ENTRY
   // Returns 1 with the commit fields filled when the dump ends in a rate commit
   function bit take(lmk_model_dump_t dump, output ctx_rate_a_t rate_a, output ctx_rate_b_t rate_b);
     int s = dump.slot;
     int unsigned d = 4'(dump.generation - state[s].gen);
     bit init;
     bit cloned;
+    bit prime;
+    bit track;
+    bit commit;
     longint first[6];
     longint second[6];
     longint value[6];
@@ -227,13 +315,18 @@ class lmk_model_loop;
     longint df = 0;
     longint dd = 0;
     longint step = 0;
+    longint code_step = 0;
     longint rc;
-    longint code;
-    longint pi_now;
-    longint pq_now;
+    bit [31:0] code = 0;
+    longint x_i;
+    longint x_q;
+    longint x_t;
+    longint x_d;
+    longint mp;
+    longint magnitude;
+    int unsigned n;
     int b = dump.band;
     lmk_loop_profile_t prof = profile[dump.profile];
-    lmk_loop_trace_t entry;
 
     rate_a = '0;
     rate_b = '0;
@@ -244,22 +337,37 @@ class lmk_model_loop;
     cloned = d == 0 && state[s].stage == LOOP_CLONED;
     if (dump.status) begin
       clear(s, dump.generation);
+      note(dump, 0, 0, 0, 0, 0, dump.int_len);
       return 0;
     end
     if (dump.invalid) begin
+      if (init) return 0;
       state[s].stage = LOOP_PRIME;
-      state[s].gen = dump.generation;
-      state[s].band = dump.band;
+      state[s].el = dump.epoch[4:0];
+      note(dump, 0, 0, 0, 0, 0, dump.int_len);
       return 0;
     end
+    prime = !init && state[s].stage == LOOP_PRIME;
+    track = !init && state[s].stage == LOOP_TRACK;
+    commit = dump.rate_hw && !dump.short_int;
+
+    // ACTUAL LENGTH
+    n = dump.int_len;
+    if (dump.short_int && !init) begin
+      int unsigned passed = 5'(dump.epoch[4:0] - state[s].el);
+      if (passed >= 1 && passed < dump.int_len) n = passed;
+    end
+    state[s].el = dump.epoch[4:0];
 
     // SPLIT-BIT COMBINING
     for (int c = 0; c < 6; c++) begin
+      longint total = wrap(dump.total[c], 28);
+      longint part = wrap(dump.part[c], 28);
       if (dump.partial_valid) begin
-        first[c] = dump.part[c];
-        second[c] = longint'(dump.total[c]) - longint'(dump.part[c]);
+        first[c] = part;
+        second[c] = wrap(total - part, 28);
       end else begin
-        first[c] = dump.total[c];
+        first[c] = total;
         second[c] = 0;
       end
     end
@@ -279,12 +387,29 @@ class lmk_model_loop;
     she = bit_length(m) - 15;
     if (she < 0) she = 0;
     en = '{value[0] >>> she, value[1] >>> she, value[4] >>> she, value[5] >>> she};
+    x_i = (pn_i * pn_i) <<< (2 * shp);
+    x_q = (pn_q * pn_q) <<< (2 * shp);
 
-    // PLL DISCRIMINATOR
-    vector(pn_i, pn_q, ep, unused);
-    pi_now = (pn_i * pn_i) <<< (2 * shp);
-    pq_now = (pn_q * pn_q) <<< (2 * shp);
+    // PLL DISCRIMINATOR AND PROMPT MAGNITUDE
+    vector(pn_i <<< 2, pn_q <<< 2, ep, mp);
+    magnitude = (mp <<< shp) & 32'hFFFF_FFFF;
+    x_t = square_shifted(magnitude);
+    if (init) x_d = 0;
+    else if (n != state[s].nl) x_d = state[s].pd;
+    else x_d = square_shifted(magnitude - state[s].ml);
 
+    // DLL DISCRIMINATOR
+    if (en[0] != 0 || en[1] != 0 || en[2] != 0 || en[3] != 0) begin
+      longint m_early;
+      longint m_late;
+      longint theta;
+      vector(en[0] <<< 2, en[1] <<< 2, unused, m_early);
+      vector(en[2] <<< 2, en[3] <<< 2, unused, m_late);
+      vector(m_early >>> 2, m_late >>> 2, theta, unused);
+      dd = -rotate_y(19898, 0, 2 * theta - (longint'(1) <<< 18));
+    end
+
+    // INITIALIZING DUMP
     if (init) begin
       if (!cloned) begin
         state[s].f = longint'($signed(dump.carr_rate)) <<< (16 + b);
@@ -294,27 +419,30 @@ class lmk_model_loop;
       state[s].band = dump.band;
       state[s].c0 = dump.code_rate;
       state[s].r0 = longint'($signed(dump.carr_rate));
-      state[s].pp_i = pn_i;
-      state[s].pp_q = pn_q;
-      state[s].ep = ep;
       state[s].k = 0;
-      state[s].s2 = 0;
-      step = ep >>> 4;
-      state[s].s1 = dump.rate_hw ? step : 0;
-      state[s].pi = pi_now;
-      state[s].pq = pq_now;
+      set_powers(s, x_i, x_q, x_t, x_d);
+      update_cn0(s, n);
       state[s].phase_lock = 0;
       state[s].power_lock = 0;
       state[s].lost = 0;
       state[s].timer = 0;
       state[s].stage = LOOP_PRIME;
+      state[s].w = 0;
+      state[s].rc = 0;
+      step = ep >>> 4;
       rc = sat(state[s].f >>> (16 + b), 32);
-      code = longint'(state[s].c0) + ((aid(dump.band, dump.fdma) * (rc - state[s].r0)) >>> 40);
+      code = code_rules(s, dump.band, dump.fdma, rc, 0, dump.set_int_len, code_step);
+      state[s].dp = ep;
+      state[s].df = 0;
+      state[s].dd = dd;
+      state[s].pp_i = pn_i;
+      state[s].pp_q = pn_q;
+      state[s].ep = ep;
+      state[s].s2 = 0;
+      state[s].s1 = commit ? step : 0;
     end else begin
-      bit prime = state[s].stage == LOOP_PRIME;
-
       // AMBIGUITY COUNT
-      if (!prime && prof.ctrl[2] && dump.int_len >= 4) begin
+      if (track && prof.ctrl[2] && n >= 4) begin
         longint da = ep - state[s].ep + 16 * state[s].s2;
         state[s].k = sat(state[s].k - ((da + (longint'(1) <<< 18)) >>> 19), 6);
       end else state[s].k = 0;
@@ -325,99 +453,88 @@ class lmk_model_loop;
         longint cross_product = state[s].pp_i * pn_q - state[s].pp_q * pn_i;
         longint dot_product = state[s].pp_i * pn_i + state[s].pp_q * pn_q;
         longint angle;
-        vector(dot_product >>> 15, cross_product >>> 15, angle, unused);
+        vector(dot_product >>> 14, cross_product >>> 14, angle, unused);
         df = angle + 16 * state[s].s2;
       end
 
-      // DLL DISCRIMINATOR
-      if (en[0] == 0 && en[1] == 0 && en[2] == 0 && en[3] == 0) dd = 0;
-      else begin
-        longint me;
-        longint ml;
-        longint theta;
-        vector(en[0], en[1], unused, me);
-        vector(en[2], en[3], unused, ml);
-        vector(me, ml, theta, unused);
-        dd = -rotate_y(19898, 0, 2 * theta - (longint'(1) <<< 18));
-      end
-
       // FILTERS
-      if (!prime && dump.rate_hw) begin
-        longint k1 = prof.pll_k[0];
-        longint k2 = prof.pll_k[1];
-        longint k3 = prof.pll_k[2];
-        longint f1 = prof.fll_k[0];
-        longint f2 = prof.fll_k[1];
-        longint t3 = (prof.ctrl[1:0] == 2'd3) ? (k3 * eu) >>> 16 : 0;
-        longint g2 = prof.ctrl[3] ? (f2 * df) >>> 16 : 0;
-        longint g1 = prof.ctrl[3] ? (f1 * df) >>> 16 : 0;
+      // The PLL and FLL terms wait for the first step and skip a short dump. F, A, W and RC stay
+      // put when software owns the rates.
+      if (dump.rate_hw) begin
+        longint t3 = 0;
+        longint g2 = 0;
+        longint g1 = 0;
+        longint p2 = 0;
+        if (track && !dump.short_int) begin
+          longint k1 = prof.pll_k[0];
+          longint k2 = prof.pll_k[1];
+          longint k3 = prof.pll_k[2];
+          longint f1 = prof.fll_k[0];
+          longint f2 = prof.fll_k[1];
+          t3 = (prof.ctrl[1:0] == 2'd3) ? (k3 * eu) >>> 16 : 0;
+          g2 = prof.ctrl[3] ? (f2 * df) >>> 16 : 0;
+          g1 = prof.ctrl[3] ? (f1 * df) >>> 16 : 0;
+          p2 = (k2 * eu) >>> 16;
+          step = sat((k1 * eu) >>> 28, 16);
+        end
         state[s].a = sat(state[s].a + t3 + g2, 50);
-        state[s].f = sat(state[s].f + ((k2 * eu) >>> 16) + g1 + state[s].a, 50);
-        step = sat((k1 * eu) >>> 28, 16);
-      end else if (!prime) begin
-        step = 0;
+        state[s].f = sat(state[s].f + p2 + g1 + longint'(n) * state[s].a, 50);
       end
       rc = sat(state[s].f >>> (16 + b), 32);
-      code = longint'(state[s].c0) + ((aid(dump.band, dump.fdma) * (rc - state[s].r0)) >>> 40) +
-             ((longint'(prof.dll_k) * dd) >>> (24 + b));
+      if (commit) begin
+        longint kd = prof.dll_k;
+        state[s].w = sat(state[s].w + ((kd * dd) >>> (18 + b)), 32);
+        code = code_rules(s, dump.band, dump.fdma, rc, (kd * dd) >>> (8 + b), dump.set_int_len, code_step);
+      end
 
       // LOCK AND C/N0
-      state[s].pi = state[s].pi + ((pi_now - state[s].pi) >>> 4);
-      state[s].pq = state[s].pq + ((pq_now - state[s].pq) >>> 4);
-      begin
-        longint signal = state[s].pi - state[s].pq;
-        if (signal <= 0 || state[s].pq == 0) state[s].cn0 = 0;
-        else begin
-          longint l = log_domain(signal) - log_domain(state[s].pq) - 256 + LT[dump.int_len - 1];
-          longint c = (3083 * l) >>> 10;
-          state[s].cn0 = (c < 0) ? 0 : (c > 65535) ? 65535 : int'(c);
-        end
-      end
-      state[s].phase_lock = state[s].pi > 4 * state[s].pq;
-      state[s].power_lock = state[s].cn0 >= prof.lock_threshold;
-      if (state[s].phase_lock && state[s].power_lock) begin
-        state[s].timer = 0;
-        state[s].lost = 0;
-      end else begin
-        state[s].timer = (state[s].timer + dump.int_len > 65535) ? 65535 : state[s].timer + dump.int_len;
-        if (prof.loss_time != 0 && state[s].timer >= prof.loss_time && !state[s].lost) begin
-          state[s].lost = 1;
-          state[s].lost_sticky = 1;
-          lock_lost_pulses++;
-        end
-      end
+      if (track) average_powers(s, x_i, x_q, x_t, x_d);
+      else set_powers(s, x_i, x_q, x_t, x_d);
+      update_cn0(s, n);
+      update_lock(s, prof, n);
       state[s].dp = eu;
       state[s].df = df;
       state[s].dd = dd;
       state[s].stage = LOOP_TRACK;
 
-      // After every dump
       state[s].pp_i = pn_i;
       state[s].pp_q = pn_q;
       state[s].ep = ep;
       state[s].s2 = state[s].s1;
-      state[s].s1 = dump.rate_hw ? step : 0;
+      state[s].s1 = commit ? step : 0;
     end
 
-    if (code < 0) code = 0;
-    if (code > 64'hFFFF_FFFF) code = 64'hFFFF_FFFF;
+    state[s].ml = magnitude;
+    state[s].nl = n;
+
+    if (!commit) begin
+      step = 0;
+      code_step = 0;
+    end
     rate_a.carr_rate = 32'(rc);
-    rate_a.code_rate = 32'(code);
+    rate_a.code_rate = code;
     rate_b.target = dump.epoch + 32'(dump.set_int_len);
     rate_b.carr_step = 16'(step);
-    rate_b.code_step = 16'sd0;
+    rate_b.code_step = 16'(code_step);
+    note(dump, commit, rate_a.carr_rate, rate_a.code_rate, step, code_step, n);
+    return commit;
+  endfunction
 
+  function void note(lmk_model_dump_t dump, bit committed, bit [31:0] carr_rate, bit [31:0] code_rate,
+                     longint step, longint code_step, int unsigned n);
+    lmk_loop_trace_t entry;
+    int s = dump.slot;
     entry.slot = s;
     entry.epoch = dump.epoch;
     entry.cycle = dump.cycle;
-    entry.timer = state[s].timer;
-    entry.k = state[s].k;
+    entry.written = written;
     entry.stage = state[s].stage;
-    entry.committed = dump.rate_hw;
-    entry.carr_rate = rate_a.carr_rate;
-    entry.code_rate = rate_a.code_rate;
-    entry.target = rate_b.target;
+    entry.committed = committed;
+    entry.carr_rate = carr_rate;
+    entry.code_rate = code_rate;
+    entry.target = dump.epoch + 32'(dump.set_int_len);
     entry.step = step;
+    entry.code_step = code_step;
     entry.eu = state[s].dp;
     entry.df = state[s].df;
     entry.dd = state[s].dd;
@@ -425,8 +542,10 @@ class lmk_model_loop;
     entry.phase_lock = state[s].phase_lock;
     entry.power_lock = state[s].power_lock;
     entry.lost = state[s].lost;
+    entry.timer = state[s].timer;
+    entry.k = state[s].k;
+    entry.length = n;
     trace.push_back(entry);
-    return dump.rate_hw;
   endfunction
 
   function void refused(int s);

@@ -23,6 +23,7 @@ typedef struct {
   int unsigned     profile;
   bit              first;
   bit              invalid;
+  bit              short_int;
   bit              partial_valid;
   bit [31:0]       carr_rate;
   bit [31:0]       code_rate;

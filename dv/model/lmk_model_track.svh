@@ -77,7 +77,9 @@ class lmk_model_track;
   // LOOPS AND BIT SYNCHRONIZATION
   lmk_model_loop    loop;
   lmk_model_bsync   bsync;
-  int unsigned      loop_latency = 400;     // cycles the loops spend on one dump
+  int unsigned      loop_dump_cycles = 73;  // LOOP_DUMP_CYCLES
+  int unsigned      loop_commit_cycles = 74; // LOOP_COMMIT_CYCLES
+  int unsigned      commit_answer_cycles = 4; // from a commit taken to its response
   int unsigned      bsync_latency = 16;     // cycles from a dump to its mode commit
   longint unsigned  loop_free;              // cycle the loops finish the dumps taken so far
   lmk_model_hw_commit_t hw_queue[$];
@@ -543,6 +545,7 @@ class lmk_model_track;
       dump.profile = rec.flags[DUMP_F_PROFILE_LO +: PROFILE_W];
       dump.first = rec.flags[DUMP_F_FIRST];
       dump.invalid = rec.flags[DUMP_F_INVALID];
+      dump.short_int = rec.flags[DUMP_F_SHORT];
       dump.partial_valid = rec.flags[DUMP_F_PARTIAL];
       dump.carr_rate = slot.carr_rate;
       dump.code_rate = slot.code_rate;
@@ -559,11 +562,22 @@ class lmk_model_track;
       dump.wipe = slot.wipe;
     end
 
-    // The loops serve their queue in order at a fixed time per dump
-    loop_free = (loop_free > done ? loop_free : done) + loop_latency;
-    if (loop.take(dump, rate_a, rate_b)) queue_commit(slot.index, 1, dump.generation, rate_a, rate_b, '0, loop_free);
+    // The loops serve their queue in order at a fixed time per dump. The transfer is taken at the
+    // phase end, a few cycles after the engine's dump register fills, and the commit is taken as
+    // soon as it is offered.
+    loop_free = (loop_free > done ? loop_free : done) + loop_dump_cycles;
+    loop.written = loop_free;
+    if (loop.take(dump, rate_a, rate_b))
+      queue_commit(slot.index, 1, dump.generation, rate_a, rate_b, '0,
+                   loop_free - loop_dump_cycles + loop_commit_cycles + commit_answer_cycles);
     if (bsync.take(dump, phase_id, mode)) queue_commit(slot.index, 0, dump.generation, '0, '0, mode,
                                                        done + bsync_latency);
+  endfunction
+
+  // Clone event from the scheduler, once the target's words are written
+  function void clone_event(int unsigned source, int unsigned target, bit [3:0] generation,
+                            bit [31:0] freq_offset);
+    loop.clone(source, target, generation, freq_offset);
   endfunction
 
   function void queue_commit(int unsigned slot, bit rate, bit [3:0] generation, ctx_rate_a_t rate_a,

@@ -56,9 +56,9 @@ class lmk_loop_coeffs;
     end
     pll_k[0] = 32'(longint'($floor(kappa[0] * 2.0 ** 24 + 0.5)));
     pll_k[1] = 32'(longint'($floor(kappa[1] * 2.0 ** 44 / n + 0.5)));
-    pll_k[2] = 32'(longint'($floor(kappa[2] * 2.0 ** 44 / n + 0.5)));
+    pll_k[2] = 32'(longint'($floor(kappa[2] * 2.0 ** 44 / (n * int_len) + 0.5)));
     fll_k[0] = 32'(longint'($floor(phi1 * 2.0 ** 44 / n + 0.5)));
-    fll_k[1] = 32'(longint'($floor(phi2 * 2.0 ** 44 / n + 0.5)));
+    fll_k[1] = 32'(longint'($floor(phi2 * 2.0 ** 44 / (n * int_len) + 0.5)));
     dll_k = 32'(longint'($floor(4.0 * dll_bandwidth * t * (1.0 - tap_offset) / 2.0 * 2.0 ** 41 / n + 0.5)));
   endfunction
 endclass
@@ -70,8 +70,7 @@ class lmk_loop_bench extends lmk_track_bench;
     int unsigned cycles;
     super.new(env, name);
     sb.max_reports = 30;
-    // The loops' fixed time per dump is a constant of the unit, 400 cycles at most
-    if ($value$plusargs("LOOP_DUMP_CYCLES=%d", cycles)) model.loop_latency = cycles;
+    if ($value$plusargs("LOOP_DUMP_CYCLES=%d", cycles)) model.loop_dump_cycles = cycles;
   endfunction
 
   // Profile into the register block and the model
@@ -87,17 +86,17 @@ class lmk_loop_bench extends lmk_track_bench;
   endtask
 
   // Pull-in in profile 0 and dynamic in profile 1, as tabled in the loop specification
-  task standard_profiles(bit [15:0] lock_threshold = 16'd7680, bit [15:0] loss_time = 16'd50);
+  task standard_profiles(bit [15:0] lock_threshold = 16'd6656);
     lmk_loop_coeffs pull_in = new(15.0, 2, 8.0, 2.0, 1);
-    lmk_loop_coeffs dynamic = new(18.0, 3, 2.0, 0.5, 5);
+    lmk_loop_coeffs dynamic = new(30.0, 3, 2.0, 0.5, 5);
     lmk_check(pull_in.pll_k[0] == 762921 && pull_in.pll_k[1] == 942405 && pull_in.fll_k[0] == 43198337 &&
               pull_in.fll_k[1] == 273745 && pull_in.dll_k == 439805,
               "pull-in coefficients from the bandwidth formulas differ from the specification's table");
-    lmk_check(dynamic.pll_k[0] == 3347765 && dynamic.pll_k[1] == 5424485 && dynamic.pll_k[2] == 150599 &&
-              dynamic.fll_k[0] == 10687488 && dynamic.fll_k[1] == 84440 && dynamic.dll_k == 109951,
+    lmk_check(dynamic.pll_k[0] == 4658893 && dynamic.pll_k[1] == 11457992 && dynamic.pll_k[2] == 101799 &&
+              dynamic.fll_k[0] == 10687488 && dynamic.fll_k[1] == 16888 && dynamic.dll_k == 109951,
               "dynamic coefficients from the bandwidth formulas differ from the specification's table");
-    profile(0, 32'h0A, pull_in, lock_threshold, loss_time);
-    profile(1, 32'h0F, dynamic, lock_threshold, loss_time);
+    profile(0, 32'h0A, pull_in, lock_threshold, 16'd100);
+    profile(1, 32'h0F, dynamic, lock_threshold, 16'd500);
   endtask
 
   task bsync(bit auto_align, int unsigned int_len, int unsigned profile_index, int unsigned gps_threshold,
@@ -188,7 +187,7 @@ class lmk_loop_bench extends lmk_track_bench;
   function bit loop_trace(int unsigned slot, output lmk_loop_trace_t entry);
     bit found = 0;
     for (int t = model.loop.trace.size() - 1; t >= 0; t--) begin
-      if (model.loop.trace[t].slot == slot && model.loop.trace[t].cycle + 2 * model.loop_latency < env.cycle()) begin
+      if (model.loop.trace[t].slot == slot && model.loop.trace[t].written + 8 < env.cycle()) begin
         entry = model.loop.trace[t];
         found = 1;
         break;
@@ -206,7 +205,16 @@ class lmk_loop_bench extends lmk_track_bench;
     longint unsigned next_dump = 0;
     for (int r = 0; r < model.expect_slot[slot].size(); r++)
       if (model.expect_slot[slot][r].cycle > env.cycle() && next_dump == 0) next_dump = model.expect_slot[slot][r].cycle;
-    if (next_dump != 0 && next_dump < env.cycle() + 3000) env.wait_cycles(int'(next_dump - env.cycle()) + 2 * model.loop_latency + 200);
+    if (next_dump != 0 && next_dump < env.cycle() + 3000) env.wait_cycles(int'(next_dump - env.cycle()) + 16);
+    model.advance(env.cycle());
+
+    // The queue may hold the dumps of every slot ahead of this one
+    for (int t = model.loop.trace.size() - 1; t >= 0; t--) begin
+      if (model.loop.trace[t].slot != slot) continue;
+      if (model.loop.trace[t].written + 8 >= env.cycle())
+        env.wait_cycles(int'(model.loop.trace[t].written + 8 - env.cycle()) + 1);
+      break;
+    end
     if (!loop_trace(slot, entry)) begin
       fail($sformatf("%s: slot %0d has no dump in the loop model", where, slot));
       return;
@@ -438,6 +446,7 @@ class lmk_loop_tests;
     int unsigned antennas[2] = '{0, 3};
     longint starts[2];
     longint unsigned first_sample;
+    longint unsigned tic;
     int unsigned checked;
 
     void'(bench.add_gps(20, 512.0, 2200.0));
@@ -451,11 +460,22 @@ class lmk_loop_tests;
       bench.arm_owned(slots[k], arm, 1'b1, 1'b0);
     end
     first_sample = starts[1] * 128;
-    bench.periodic_tic(4 * ((first_sample + 64'(length_ms - 8) * 40_000) / 4), 40_000, 1);
-    while (env.fe.strobes < first_sample + 64'(length_ms) * 40_000) env.wait_cycles(2000);
+    tic = 4 * ((first_sample + 64'(length_ms - 8) * 40_000) / 4);
+    bench.periodic_tic(tic, 40_000, 1);
+
+    // One TIC only, so the periodic source stops before its second
+    while (env.fe.strobes < tic + 1000) env.wait_cycles(500);
     env.host.write(R_TIC_CTRL, 32'h0);
+    while (env.fe.strobes < first_sample + 64'(length_ms) * 40_000) env.wait_cycles(2000);
     foreach (slots[k]) bench.check_loop_words(slots[k], "end of run");
     bench.finish(observed);
+    if ($test$plusargs("DEBUG_LOOP"))
+      foreach (bench.model.loop.trace[t]) begin
+        lmk_loop_trace_t entry = bench.model.loop.trace[t];
+        $display("loop slot %0d epoch %0d stage %0d carr %0d code %h step %0d eU %0d DF %0d DD %0d C/N0 %0d lock %0d%0d",
+                 entry.slot, entry.epoch, entry.stage, $signed(entry.carr_rate), entry.code_rate, entry.step,
+                 entry.eu, entry.df, entry.dd, entry.cn0, entry.phase_lock, entry.power_lock);
+      end
     foreach (slots[k]) begin
       lmk_loop_trace_t entry;
       if (!bench.loop_trace(slots[k], entry) || length_ms < 200) continue;
@@ -575,14 +595,16 @@ class lmk_loop_tests;
   endtask
 
   // RE-ARM WHILE OLD DUMPS ARE QUEUED (R2-2)
-  // Twenty-four slots at 1 ms on hardware loops keep the loop queue busy. One slot is disabled and
-  // armed again on another satellite at once, so dumps and commits of its old generation are still
-  // in the loops when the new one starts. The model predicts which old commits the scheduler
-  // refuses, and the new generation must start from its own arm. Simulated duration about 12 ms.
+  // Twenty-four slots at 1 ms on hardware loops track one GPS satellite, so all of them dump in the
+  // same round and the last one, slot 46, waits behind 23 others in the loop queue, about 1,700
+  // cycles. Slot 46 is disabled right after its dump and armed again on a GLONASS satellite at
+  // once, so its old dump and commit are still in the loops when the new generation starts. The
+  // model predicts which old commits the scheduler refuses, and the new generation must start from
+  // its own arm. Simulated duration about 12 ms.
   static task loop_rearm_queued(lmk_env env, string name);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
-    int unsigned target = 14;
+    int unsigned target = 23;
     longint gps_start;
     longint glo_start;
     bit [1:0] resp;
@@ -594,12 +616,8 @@ class lmk_loop_tests;
     bench.standard_profiles();
     gps_start = bench.block_ahead(BAND_GPS, 16);
     glo_start = bench.block_ahead(BAND_GLO, 32);
-    for (int s = 0; s < 24; s++) begin
-      int sat = s % 6;
-      bit glonass = env.gen.sats[sat].glonass;
-      bench.arm_owned(2 * s, bench.offset_truth(sat, s % 4, glonass ? glo_start : gps_start, 1, 5.0, 0.02),
-                      1'b1, 1'b0);
-    end
+    for (int s = 0; s < 24; s++)
+      bench.arm_owned(2 * s, bench.offset_truth(0, s % 4, gps_start, 1, 5.0, 0.02), 1'b1, 1'b0);
     while (env.fe.strobes < glo_start * 128 + 6 * 40_000) env.wait_cycles(1000);
 
     // Disable right after one of the slot's dumps, which then waits behind a dozen others, and arm
@@ -624,8 +642,8 @@ class lmk_loop_tests;
       env.host.read(env.host.slot_addr(2 * target, 32'(R_SLOT_STATUS)), status);
     end while (bench.model.slots[2 * target].state != SLOT_IDLE);
     env.wait_cycles(ROUND_CYCLES);
-    bench.arm_owned(2 * target, bench.offset_truth((target + 1) % 6, 1, bench.block_ahead(
-                      env.gen.sats[(target + 1) % 6].glonass ? BAND_GLO : BAND_GPS, 3), 1, 0.0, 0.0), 1'b1, 1'b0);
+    bench.arm_owned(2 * target, bench.offset_truth(3, 1, bench.block_ahead(BAND_GLO, 3), 1, 0.0, 0.0), 1'b1, 1'b0);
+    $display("%s: slot %0d armed again on cycle %0d", name, 2 * target, env.cycle());
     while (env.fe.strobes < glo_start * 128 + 11 * 40_000) env.wait_cycles(1000);
     bench.check_loop_words(2 * target, "after the re-arm");
     bench.finish(observed);
@@ -649,6 +667,8 @@ class lmk_loop_tests;
     lmk_sat sat;
     int unsigned slot = 9;
     longint start;
+    longint unsigned tic;
+    int unsigned tics;
     int unsigned checked;
 
     sat = bench.add_gps(4, 222.0, 600.0);
@@ -663,9 +683,12 @@ class lmk_loop_tests;
       arm.profile = 3;
       bench.arm_owned(slot, arm, 1'b1, 1'b0);
     end
-    bench.periodic_tic(4 * ((start * 256 + 10 * 40_000) / 4), 200_000, (length_ms - 12) / 5 + 1);
-    while (env.fe.strobes < start * 256 + 64'(length_ms) * 40_000) env.wait_cycles(2000);
+    tic = 4 * ((start * 256 + 10 * 40_000) / 4);
+    tics = (length_ms - 12) / 5 + 1;
+    bench.periodic_tic(tic, 200_000, tics);
+    while (env.fe.strobes < tic + 64'(tics - 1) * 200_000 + 1000) env.wait_cycles(1000);
     env.host.write(R_TIC_CTRL, 32'h0);
+    while (env.fe.strobes < start * 256 + 64'(length_ms) * 40_000) env.wait_cycles(2000);
     bench.check_loop_words(slot, "end of run");
     bench.finish(observed);
     foreach (bench.model.loop.trace[t])
@@ -697,9 +720,16 @@ class lmk_loop_tests;
     while (env.fe.strobes < start * 256 + 6 * 40_000) begin
       lmk_ctx_pkg::ctx_rate_a_t a;
       lmk_ctx_pkg::ctx_rate_b_t b;
+      lmk_ctx_pkg::ctx_rate_b_t b_again;
       env.wait_cycles(500);
-      env.host.read_word(3, 5, a);
+
+      // A commit between the two reads would pair new RATE_B with old RATE_A
       env.host.read_word(3, 6, b);
+      do begin
+        b_again = b;
+        env.host.read_word(3, 5, a);
+        env.host.read_word(3, 6, b);
+      end while (b != b_again);
       if (b != last_b) begin
         bit found = 0;
         foreach (bench.model.loop.trace[t]) begin
@@ -707,10 +737,22 @@ class lmk_loop_tests;
           if (entry.slot != 3 || entry.target != b.target) continue;
           found = 1;
           compared++;
-          if (entry.carr_rate != a.carr_rate || entry.code_rate != a.code_rate || 16'(entry.step) != b.carr_step)
-            bench.fail($sformatf("commit for epoch %0d after the dump of epoch %0d: carrier %h code %h step %0d, model %h %h %0d",
-                                 b.target, entry.epoch, a.carr_rate, a.code_rate, b.carr_step,
-                                 entry.carr_rate, entry.code_rate, entry.step));
+          if (!entry.committed) continue;
+          for (int w = 2; w <= 4; w++) begin
+            bit [31:0] value;
+            bit [1:0] resp;
+            longint expected = (w == 2) ? entry.eu : (w == 3) ? entry.df : entry.dd;
+            env.host.read_loop_word(3, w, value, resp);
+            if (value != 32'(expected))
+              bench.fail($sformatf("loop word %0d after the dump of epoch %0d reads %0d, model %0d", w, entry.epoch,
+                                   $signed(value), expected));
+          end
+          if (entry.carr_rate != a.carr_rate || entry.code_rate != a.code_rate || 16'(entry.step) != b.carr_step ||
+              16'(entry.code_step) != b.code_step)
+            bench.fail($sformatf("commit for epoch %0d after the dump of epoch %0d: carrier %h code %h step %0d code step %0d, model %h %h %0d %0d",
+                                 b.target, entry.epoch, a.carr_rate, a.code_rate, $signed(b.carr_step),
+                                 $signed(b.code_step), entry.carr_rate, entry.code_rate, entry.step,
+                                 entry.code_step));
         end
         if (!found) bench.fail($sformatf("shadow holds a commit for epoch %0d that the model does not make", b.target));
       end
