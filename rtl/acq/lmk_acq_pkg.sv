@@ -20,7 +20,6 @@ package lmk_acq_pkg;
   localparam int unsigned WINDOW_COUNT_W = CMN_W - 4;
   localparam int unsigned QUEUE_DEPTH = 4;  // stream windows
   localparam int unsigned TRIG_INDEX_W = 5;
-  localparam int unsigned TRIG_W = 4;
   localparam int unsigned COHERENT_MAX = 10;
 
   // Tags that travel with a sample through the array
@@ -83,29 +82,6 @@ package lmk_acq_pkg;
     high1 = {1'b0, a[39:28]} + {1'b0, b[39:28]} + 13'd1;
     high  = mid[14] ? high1 : high0;
     return {high[12:0], mid[13:0], low[13:0]};
-  endfunction
-
-  // round(6 cos(2 pi k / 32)), half away from zero
-  function automatic logic signed [TRIG_W-1:0] carr_cos(input logic [TRIG_INDEX_W-1:0] index);
-    unique case (index)
-      5'd0, 5'd1, 5'd2, 5'd30, 5'd31: return 4'sd6;
-      5'd3, 5'd29:                    return 4'sd5;
-      5'd4, 5'd28:                    return 4'sd4;
-      5'd5, 5'd27:                    return 4'sd3;
-      5'd6, 5'd26:                    return 4'sd2;
-      5'd7, 5'd25:                    return 4'sd1;
-      5'd8, 5'd24:                    return 4'sd0;
-      5'd9, 5'd23:                    return -4'sd1;
-      5'd10, 5'd22:                   return -4'sd2;
-      5'd11, 5'd21:                   return -4'sd3;
-      5'd12, 5'd20:                   return -4'sd4;
-      5'd13, 5'd19:                   return -4'sd5;
-      default:                        return -4'sd6;
-    endcase
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] carr_sin(input logic [TRIG_INDEX_W-1:0] index);
-    return carr_cos(index - TRIG_INDEX_W'(8));
   endfunction
 
 endpackage

@@ -210,6 +210,33 @@ package lmk_pkg;
     logic [FRAC_W-1:0]  code_rate;
   } latch_t;
 
+  // CARRIER TABLE OF THE SNAPSHOT MIXER AND THE SEARCH
+  localparam int unsigned CARR_TABLE_INDEX_W = 5;
+  localparam int unsigned CARR_TABLE_W = 4;
+
+  // round(6 cos(2 pi k / 32)), half away from zero
+  function automatic logic signed [CARR_TABLE_W-1:0] carr_cos(input logic [CARR_TABLE_INDEX_W-1:0] index);
+    unique case (index)
+      5'd0, 5'd1, 5'd2, 5'd30, 5'd31: return 4'sd6;
+      5'd3, 5'd29:                    return 4'sd5;
+      5'd4, 5'd28:                    return 4'sd4;
+      5'd5, 5'd27:                    return 4'sd3;
+      5'd6, 5'd26:                    return 4'sd2;
+      5'd7, 5'd25:                    return 4'sd1;
+      5'd8, 5'd24:                    return 4'sd0;
+      5'd9, 5'd23:                    return -4'sd1;
+      5'd10, 5'd22:                   return -4'sd2;
+      5'd11, 5'd21:                   return -4'sd3;
+      5'd12, 5'd20:                   return -4'sd4;
+      5'd13, 5'd19:                   return -4'sd5;
+      default:                        return -4'sd6;
+    endcase
+  endfunction
+
+  function automatic logic signed [CARR_TABLE_W-1:0] carr_sin(input logic [CARR_TABLE_INDEX_W-1:0] index);
+    return carr_cos(index - CARR_TABLE_INDEX_W'(8));
+  endfunction
+
   // INTERRUPT LINES
   localparam int unsigned IRQ_RECORD = 0;
   localparam int unsigned IRQ_SEARCH_TIME = 1;

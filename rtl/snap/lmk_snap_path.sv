@@ -68,13 +68,13 @@ module lmk_snap_path
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [TRIG_INDEX_W-1:0] index;
-      logic signed [TRIG_W-1:0] cos_v;
-      logic signed [TRIG_W-1:0] sin_v;
+      logic signed [CARR_TABLE_W-1:0] cos_v;
+      logic signed [CARR_TABLE_W-1:0] sin_v;
       mix_t rail_i;
       mix_t rail_q;
       index = mix_phase_q[lane][31-:TRIG_INDEX_W];
-      cos_v = cos6(index);
-      sin_v = sin6(index);
+      cos_v = carr_cos(index);
+      sin_v = carr_sin(index);
       rail_i = MIX_W'(pair_q[lane].i);
       rail_q = MIX_W'(pair_q[lane].q);
       mix_i[lane] = rail_i * MIX_W'(cos_v) + rail_q * MIX_W'(sin_v);

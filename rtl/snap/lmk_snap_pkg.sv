@@ -11,7 +11,6 @@ package lmk_snap_pkg;
   localparam int unsigned COUNT_W = 17;  // captured samples, up to 65,536
   localparam int unsigned PRESET_W = 26;  // bits of 64 B0 inc that survive mod 2^32
   localparam int unsigned TRIG_INDEX_W = 5;
-  localparam int unsigned TRIG_W = 4;
 
   // round(2^32 x 562.5 kHz / 20 MHz)
   localparam logic [31:0] FDMA_STEP = 32'd120_795_955;
@@ -58,29 +57,6 @@ package lmk_snap_pkg;
       step = step - (FDMA_STEP << (FDMA_W - 1));
     end
     return step;
-  endfunction
-
-  // round(6 cos(2 pi k / 32)), half away from zero
-  function automatic logic signed [TRIG_W-1:0] cos6(input logic [TRIG_INDEX_W-1:0] index);
-    unique case (index)
-      5'd0, 5'd1, 5'd2, 5'd30, 5'd31: return 4'sd6;
-      5'd3, 5'd29:                    return 4'sd5;
-      5'd4, 5'd28:                    return 4'sd4;
-      5'd5, 5'd27:                    return 4'sd3;
-      5'd6, 5'd26:                    return 4'sd2;
-      5'd7, 5'd25:                    return 4'sd1;
-      5'd8, 5'd24:                    return 4'sd0;
-      5'd9, 5'd23:                    return -4'sd1;
-      5'd10, 5'd22:                   return -4'sd2;
-      5'd11, 5'd21:                   return -4'sd3;
-      5'd12, 5'd20:                   return -4'sd4;
-      5'd13, 5'd19:                   return -4'sd5;
-      default:                        return -4'sd6;
-    endcase
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] sin6(input logic [TRIG_INDEX_W-1:0] index);
-    return cos6(index - TRIG_INDEX_W'(8));
   endfunction
 
 endpackage
