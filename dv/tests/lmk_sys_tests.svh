@@ -55,6 +55,9 @@ typedef class lmk_track_bench;
 
 class lmk_sys_tests;
 
+  // The restart test's event storm runs in a forked process, which must see this flag itself
+  static bit storm_stop;
+
   static task run(input string name, input lmk_env env, output bit found);
     found = 1'b1;
     case (name)
@@ -1518,7 +1521,6 @@ class lmk_sys_tests;
     int unsigned type_drops[8];
     int unsigned total_drops;
     bit seen[bit [31:0]];
-    bit stop;
     longint unsigned previous_pulse = 0;
 
     env.max_cycles = 1_500_000;
@@ -1536,9 +1538,9 @@ class lmk_sys_tests;
       int unsigned okay_before;
       bit in_flight_seq[bit [31:0]];
 
-      stop = 0;
+      storm_stop = 0;
       fork
-        while (!stop) begin
+        while (!storm_stop) begin
           @(posedge env.tb.clk);
           env.tb.events <= ~env.tb.events;
           edges += 2;
@@ -1553,7 +1555,7 @@ class lmk_sys_tests;
       env.host.write(R_REC_CTRL, 32'h3);
       pulse = env.axil.last_b_cycle;
       env.wait_cycles(1600 + 200 * round);
-      stop = 1;
+      storm_stop = 1;
       env.wait_cycles(10);
 
       // Bursts answered before the pulse
