@@ -292,16 +292,6 @@ module lmk_corr_block
   assign skip_raise = skip_wrap_q ? (nco_i.behind ? 2'd0 : 2'd1 + 2'(nco_i.ahead))
                                   : 2'(nco_i.ahead);
   assign skip_ms = (MS_W + 1)'(nco_i.ms_in_bit) + (MS_W + 1)'(skip_raise);
-  // Index 3 cannot occur, and reads as above so that nothing is dropped.
-  function automatic logic gap_above(input logic [2:0] gaps, input logic [1:0] index);
-    unique case (index)
-      2'd0: return gaps[0];
-      2'd1: return gaps[1];
-      2'd2: return gaps[2];
-      default: return 1'b1;
-    endcase
-  endfunction
-
   assign skip_back = 2'(skip_wrap_q) + 2'((skip_raise == '0) && nco_i.behind);
 
   always_comb begin

@@ -130,16 +130,6 @@ module lmk_corr_nco
   end
 
   assign late_index = 2'd1 + 2'(started.behind) - 2'(started.ahead);
-  // Index 3 cannot occur, and reads as above so that nothing is dropped.
-  function automatic logic gap_above(input logic [2:0] gaps, input logic [1:0] index);
-    unique case (index)
-      2'd0: return gaps[0];
-      2'd1: return gaps[1];
-      2'd2: return gaps[2];
-      default: return 1'b1;
-    endcase
-  endfunction
-
   assign rate_late = (op_d_i == OP_PROCESS) && started.rate_pend
                   && !gap_above(rate_gap_above_q, late_index);
   assign mode_late = (op_d_i == OP_PROCESS) && started.mode_pend

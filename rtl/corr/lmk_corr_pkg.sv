@@ -291,4 +291,15 @@ package lmk_corr_pkg;
     return (band == BAND_GLO) ? CHIP_W'(GLO_CODE_LEN) : CHIP_W'(GPS_CODE_LEN);
   endfunction
 
+  // Whether an update target lies above the epoch count plus an index of 0 to 2. Index 3 cannot
+  // occur, and reads as above so that nothing is dropped.
+  function automatic logic gap_above(input logic [2:0] gaps, input logic [1:0] index);
+    unique case (index)
+      2'd0: return gaps[0];
+      2'd1: return gaps[1];
+      2'd2: return gaps[2];
+      default: return 1'b1;
+    endcase
+  endfunction
+
 endpackage
