@@ -32,7 +32,7 @@ coverage:
 formal:
 	bash scripts/formal.sh
 
-SYNTH_UNITS := dfe cgen tbase rec sched corr csr
+SYNTH_UNITS := dfe cgen tbase rec sched corr csr loop bsync snap acq
 SYNTH_DIR   := build/synth
 EVENT_UNITS := tbase
 
@@ -44,7 +44,7 @@ synth-top:
 synth-%:
 	@mkdir -p $(SYNTH_DIR)
 	{ echo '-f $(PKG_F)'; ls rtl/$*/*_pkg.sv 2>/dev/null; ls rtl/$*/*.sv | grep -v '_pkg\.sv$$'; } > $(SYNTH_DIR)/lmk_$*.f
-	sed -e '$(if $(filter $*,$(EVENT_UNITS)),,/event_i/d)' syn/lmk_top.sdc > $(SYNTH_DIR)/lmk_$*.sdc
+	sed -e '$(if $(filter $*,$(EVENT_UNITS)),,/event_i/d)' syn/lmk_unit.sdc > $(SYNTH_DIR)/lmk_$*.sdc
 	SYNTH_RUN='$(SYNTH_RUN)' $(SYNTH_SCRIPT) lmk_$* $(SYNTH_DIR)/lmk_$*.f $(SYNTH_DIR)/lmk_$*.sdc $(SYNTH_DIR)/lmk_$*
 
 mutants:
