@@ -15,7 +15,7 @@ Clock and reset
 There is one clock, ``clk_i``, at 80 MHz.
 ``rst_ni`` is asynchronous and active low, and it is released inside the block through a two-stage reset synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises.
 Counting from the first rising edge of ``clk_i`` that samples ``rst_ni`` high as edge 1, the block leaves reset on edge 2, and its first cycle out of reset is the one that begins on edge 2.
-Input sample 0 is the first master strobe in that cycle or a later one (see the timebase), so a strobe in either of the two cycles before it is not counted.
+Input sample 0 is the first master strobe in that cycle or a later one (see the timebase), and Front-end pin register gives what this means for a strobe at the pins.
 
 While the block is in reset:
 
@@ -90,6 +90,23 @@ The strobe must not be high in two consecutive cycles for more than a short burs
 A faster strobe makes blocks complete faster than rounds can serve them, which the scheduler reports as a ring overrun.
 For an enabled antenna (FE_CTRL.ant_enable) whose ``fe_valid_i`` differs from the master strobe in any cycle, the antenna's STROBE_ERR bit is set and the error interrupt is raised.
 A disabled antenna is still sampled on the master strobe.
+
+Front-end pin register
+----------------------
+
+The front-end pins (``fe_valid_i``, ``fe_i_i`` and ``fe_q_i``) pass one register at the top before any unit sees them.
+Every cycle that this specification gives for a strobe, a sample or a cycle time refers to the registered strobe, which is high in the cycle after ``fe_valid_i`` is high at the pin.
+The I and Q pins pass the same register, so the sample that goes with a registered strobe is the one at the pins in the cycle before it, and the master strobe, the strobe check and the sample counter all see the same delay.
+FE_CTRL.master is applied at the pins, so the registered master strobe in a cycle is the ``fe_valid_i`` bit that FE_CTRL.master selected in the cycle before.
+
+The register is cleared by reset and holds its clear value on the edge that ends the last reset cycle (edge 2 in Clock and reset).
+For a strobe at the pins around reset, this gives:
+
+* A strobe at the pins in the last reset cycle (the cycle that ends on edge 2) is lost. The registered strobe is low in the first cycle out of reset, and no input sample, strobe error or histogram count comes from it.
+* A strobe at the pins in the first cycle out of reset (the cycle that begins on edge 2) is registered on edge 3. It is high in the second cycle out of reset, and it is input sample 0.
+
+The event pins, the register slave and the record master do not pass this register.
+An event tag is still the cycle time of the detection cycle minus 2, with the cycle time taken from the registered strobe.
 
 Requests that meet
 ==================
