@@ -13,3 +13,6 @@ SYNTH_RUN := gatesyn
 SYNTH_SCRIPT := tools/synth.sh
 
 TOOL_NAMES := poppy gatesyn
+
+# EQUIVALENCE CHECK
+EQCHECK_SCRIPT := tools/eqcheck.sh
