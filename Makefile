@@ -103,3 +103,24 @@ loop-targets:
 
 test-full:
 	$(PYTHON) scripts/run_tests.py --list dv/tests/tests_full.txt --sim-run "$(SIM_RUN)" --sim-random-start "$(call SIM_RANDOM_START,SEED)"
+
+# EQUIVALENCE
+# Each unit's synthesized netlist against its RTL, unit by unit and outside CI. Only a proof passes,
+# and a unit left undecided or out of time counts as unproved.
+EQCHECK_DIR   := build/formal/eqcheck
+EQCHECK_UNITS := $(SYNTH_UNITS)
+
+.PHONY: eqcheck
+
+eqcheck:
+	@mkdir -p $(EQCHECK_DIR)
+	@for unit in $(EQCHECK_UNITS); do \
+	  { echo '-f $(PKG_F)'; ls rtl/$$unit/*_pkg.sv 2>/dev/null; ls rtl/$$unit/*.sv | grep -v '_pkg\.sv$$'; } \
+	    > $(EQCHECK_DIR)/lmk_$$unit.f; \
+	  case " $(EVENT_UNITS) " in \
+	    *" $$unit "*) cp syn/lmk_unit.sdc $(EQCHECK_DIR)/lmk_$$unit.sdc ;; \
+	    *) sed -e '/event_i/d' syn/lmk_unit.sdc > $(EQCHECK_DIR)/lmk_$$unit.sdc ;; \
+	  esac; \
+	done
+	$(EQCHECK_SCRIPT) $(EQCHECK_DIR) $(addprefix lmk_,$(EQCHECK_UNITS)) > $(EQCHECK_DIR)/summary.txt; \
+	  status=$$?; cat $(EQCHECK_DIR)/summary.txt; exit $$status
