@@ -58,6 +58,8 @@ Ports
      - logic
      - one-cycle pulse for interrupt bit SYNC
 
+Every output is driven straight from a register.
+
 Dumps used
 ----------
 
@@ -115,7 +117,8 @@ With the declaring dump's epoch e and ms-in-bit m and the edge position b, the u
 Everything after sync works from epoch counts and r, so a later ms-in-bit alignment of the slot does not move the unit's bit grid.
 
 The epoch count wraps from 2^32 - 1 to 0, and 2^32 is 16 modulo 20, so the residue of the bit edges moves by 4 at the wrap.
-A used DUMP of a synchronized slot whose epoch count is below that of the previous used dump (unsigned comparison) is taken to follow a wrap, and r becomes (r + 4) mod 20 before the dump is used.
+A used DUMP of a slot that was synchronized before the dump, and whose epoch count is below that of the previous used dump (unsigned comparison), is taken to follow a wrap, and r becomes (r + 4) mod 20 before the dump is used.
+The declaring dump takes no such step, because its r is formed from its own epoch count.
 The epochs between two used dumps of a slot are far fewer than 2^31, so every wrap is seen exactly once.
 
 Mode commit
@@ -159,6 +162,9 @@ Symbols
 
 After sync the unit cuts each slot's prompt into symbols on the bit grid: bits of 20 ms for GPS, and for GLONASS the two 10 ms halves of each 20 ms bit, taken as a pair.
 For a used DUMP of a synchronized slot we form the position of its end in the bit, pe = (e mod 20 - r) mod 20, and of its start, ps = (pe - L) mod 20 taken in 0 to 19.
+The dump that declares the bit edge is the first one cut, with the r it has just formed.
+It is a contiguous 1 ms piece and never breaks the stream. When the bit edge lies at its start (ps = 0) it starts the first good bit, so that bit is not lost.
+With the commit issued by that dump, this bit is the one that ends at the commit target, and the first dump of the tracking length gives the next symbol.
 
 A dump breaks the symbol stream when any of these holds:
 
@@ -207,7 +213,8 @@ Records
 Good symbols are collected in a batch of at most 32 per slot and sent as one SYMBOLS record.
 The batch is sent when it reaches 32 symbols, on a break, or on a STATUS dump, and is not sent when it is empty.
 
-A sent record waits in a queue of 64 records until the record unit takes it, and the queue offers at most one record every other cycle.
+A sent record waits in a queue until the record unit takes it, and the queue offers at most one record every other cycle.
+The queue holds 65 records: 64 in a RAM and the one in the register that drives ``rec_o``.
 No record is dropped, because the queue holds the worst case.
 Each record of a slot after its first needs a good bit that began after the one before was sent, so two records of a slot are at least 20 ms apart and the 48 slots send at most 48 records in any 20 ms.
 The queue can therefore fill only if the record unit takes no symbol record for 20 ms, and its rotation of sources never allows that.
@@ -234,7 +241,9 @@ Slot window registers
 ---------------------
 
 Words w = 0 to 3 of the slot window at 0x70 + 4w are read-only. A write, a word above 3 or a slot above 47 is answered with an error.
-A request is accepted only when the queue is empty and no dump of its slot is in the pipeline, so a read returns the state after every dump transferred before the cycle in which the request is accepted.
+``reg_req_ready_o`` is a register, so a request is accepted at the earliest in the cycle after it is raised.
+It is accepted in a cycle only when, in the cycle before, the request was raised and not accepted, the dump queue was empty, no dump was transferred or entering the queue, and no dump or read of its slot was in the pipeline.
+A read therefore returns the state after every dump transferred before the cycle in which the request is accepted.
 After a STATUS dump every field reads 0 except the commit state.
 
 .. list-table::
