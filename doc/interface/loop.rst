@@ -173,12 +173,12 @@ Per-slot state
    * - PI, PQ
      - 57
      - averaged powers of the prompt's I and Q
-   * - PT, PD
-     - 57
-     - averaged square of the prompt magnitude and of its change
-   * - ML
-     - 32
-     - prompt magnitude M of the last dump
+   * - PT, PC
+     - 57, 57 signed
+     - averaged prompt power and lag-one correlation of the prompt
+   * - PS
+     - 5
+     - prompt shift shP of the last dump
    * - NL
      - 5
      - actual length n of the last dump
@@ -288,8 +288,13 @@ Ambiguity count
 FLL
   The cross and dot products of the previous and the current normalized prompt are
   cross = PP.I PN.Q - PP.Q PN.I and dot = PP.I PN.I + PP.Q PN.Q.
-  The FLL discriminator is DF = angle of V(dot >>> 14, cross >>> 14) + 16 S2, in 2^-20 cycle per integration.
+  With a the angle of V(dot >>> 14, cross >>> 14), the FLL discriminator is DF = a' + 16 S2, in 2^-20 cycle per integration.
   It is the frequency error measured between the centres of the two integrations, and the carrier step between them is added back.
+  Normally a' = a, which is two-quadrant and blind to a data or meander transition between the two dumps, but limited to a quarter cycle per integration (250 Hz at 1 ms).
+  The range is extended on a dump with n = 1 while the slot's phase-lock flag (as left by the previous dump) is clear: if dot >>> 14 is negative and a is 2^17 (an eighth cycle) or more in magnitude, a' is the four-quadrant angle, a - 2^19 for a > 0 and a + 2^19 otherwise.
+  This gives three eighths of a cycle per integration (375 Hz at 1 ms) in pull-in.
+  A transition in a pair then reads half a cycle off when the error is above an eighth of a cycle, which the FLL averages, and it reads correctly below, where the loop locks.
+  Once the phase-lock flag is set the two-quadrant angle is used, so a transition never kicks a locked loop.
 
 DLL
   With mE and mL the magnitudes of V(EN.I << 2, EN.Q << 2) and V(LN.I << 2, LN.Q << 2), theta = angle of V(mE >>> 2, mL >>> 2) and y the y result of R(19898, 0, 2 theta - 2^18), the DLL discriminator is DD = -y.
@@ -378,9 +383,12 @@ For the second-order PLL (kappa3 = 0) the polynomial is 2 z (z - 1)^2 + (z + 1) 
 
 kappa2 = rho^2 + 2 rho q - 1 - rho^2 q, kappa1 = (kappa2 + 2 rho^2 q) / 2.
 
-The FLL alone gives 2 z^2 (z - 1)^2 + (z + 1)((phi1 + phi2) z - phi1), and phi1 and phi2 put a double root at rho by solving the two linear equations P(rho) = 0 and P'(rho) = 0.
-The root follows from the noise bandwidth Bn as rho = exp(-Bn T / beta), with beta = 1.04 for the third-order PLL and 0.625 for the second-order PLL and the FLL (the small-BnT limits of Bn T / -ln rho for these root patterns).
-The achieved bandwidth grows above the nominal one as Bn T grows: the dynamic profile below (30 Hz at 5 ms) has 36.2 Hz and the pull-in profile (15 Hz at 1 ms) 15.4 Hz, from the closed-loop impulse response.
+The FLL is one order below the PLL.
+With the third-order PLL the FLL is second order: it alone gives 2 z^2 (z - 1)^2 + (z + 1)((phi1 + phi2) z - phi1), and phi1 and phi2 put a double root at rho by solving the two linear equations P(rho) = 0 and P'(rho) = 0.
+With the second-order PLL the FLL is first order (phi2 = 0, so A stays 0): it alone gives (z - 1)(2 z^3 - 2 z^2 + phi1 (z + 1)), and phi1 = 2 rho^2 (1 - rho) / (1 + rho) puts a root at rho.
+A second-order FLL on a second-order PLL winds A up during pull-in, and the PLL then works A off through a slow root (0.9953 per ms for 15 Hz and 8 Hz at 1 ms), which holds a static phase error of up to a quarter cycle and keeps the loop out of phase lock for hundreds of ms.
+The root follows from the noise bandwidth Bn as rho = exp(-Bn T / beta), with beta = 1.04 for the third-order PLL, 0.625 for the second-order PLL and the second-order FLL, and 0.25 for the first-order FLL (the small-BnT limits of Bn T / -ln rho for these root patterns).
+The achieved bandwidth grows above the nominal one as Bn T grows: the dynamic profile below (30 Hz at 5 ms) has 36.2 Hz, from the closed-loop impulse response.
 The registers are
 
 PLL_K1 = round(kappa1 2^24), PLL_K2 = round(kappa2 2^44 / N), PLL_K3 = round(kappa3 2^44 / (N T(ms))), FLL_K1 = round(phi1 2^44 / N), FLL_K2 = round(phi2 2^44 / (N T(ms))), DLL_K1 = round(4 Bn_DLL T (1 - dt) / 2 x 2^41 / N),
@@ -402,16 +410,16 @@ The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks t
      - order 2, FLL, no ambiguity count (0x0A)
      - order 3, FLL, ambiguity count (0x0F)
    * - Bandwidths PLL, FLL, DLL
-     - 15, 8, 2 Hz
+     - 15, 10, 4 Hz
      - 30, 2, 0.5 Hz
    * - PLL_K1, K2, K3
      - 762921, 942405, 0
      - 4658893, 11457992, 101799
-   * - FLL_K1, K2
-     - 43198337, 273745
-     - 10687488, 16888
+   * - FLL order, FLL_K1, K2
+     - first, 64949878, 0
+     - second, 10687488, 16888
    * - DLL_K1 (spacing 4, 1/2 chip)
-     - 439805
+     - 879609
      - 109951
    * - LOCK THRESHOLD
      - 6656 (26 dB-Hz)
@@ -420,8 +428,12 @@ The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks t
      - 100 ms
      - 500 ms
    * - Largest closed-loop root, carrier and code
-     - 0.9953, 0.99886
+     - 0.9570, 0.99896
      - 0.9496, 0.99890
+
+The pull-in profile must take a slot armed from a search result into phase and power lock.
+Its pull-in range is a carrier offset of at least half a search bin (250 Hz), either sign, together with a code offset of half a chip, at 35 dB-Hz and above.
+The FLL's extended range at 1 ms covers the carrier offset, and the DLL's discriminator is linear over the half chip.
 
 Commit
 ------
@@ -459,7 +471,7 @@ The dump that initializes a slot (stage EMPTY, a newer generation or the clone's
 * F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A.
 * C0 and R0 take the dump's code and carrier rates.
 * PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step (ep from V(PN.I << 2, PN.Q << 2) as in the PLL rule).
-* PI, PQ, PT and PD take this dump's values with V = 0 (x_D = 0, so CN0 = 0), the lock flags and the timer clear, and the stage becomes PRIME.
+* PI, PQ, PT and PC take this dump's values with V = 0 (x_C = 0, so CN0 = 0), the lock flags and the timer clear, and the stage becomes PRIME.
 * W = 0 and RC = 0 before the code rules are applied, so the code rate is c with t = 0.
 * The window shows eU = ep, DF = 0 and this dump's DD.
 * The commit carries F, the code rate and code step from c, and the step s.
@@ -471,36 +483,43 @@ A TRACK dump runs everything.
 A short dump runs the discriminators, the lock detectors and C/N0 with its n, takes the PLL and FLL terms as 0 and adds n A to F, and holds W and RC. It commits nothing and its stage rules are those of its stage.
 A slot whose ``rate_hw`` is clear runs the same rules, except that F, A, W and RC are held after its initializing dump.
 S1 takes the carrier step of this dump's commit, or 0 if it makes none.
-After every accepted dump PP = PN, EP = ep, ML = M, NL = n, and S2 takes S1 before S1 takes its new value.
+After every accepted dump PP = PN, EP = ep, PS = shP, NL = n, and S2 takes S1 before S1 takes its new value.
 
 Lock detectors and C/N0
 -----------------------
 
-The prompt powers are x_I = PN.I^2 << 2 shP and x_Q = PN.Q^2 << 2 shP (57 bits).
-The prompt magnitude is M = mP << shP (32 bits), where mP is the magnitude x of V(PN.I << 2, PN.Q << 2) in the PLL rule (below 2^19).
-Its square and the square of its change since the slot's previous dump give x_T = M^2 >>> 8 and x_D = (M - ML)^2 >>> 8 (57 bits).
-On the initializing dump x_D = 0.
-On any other dump whose n differs from NL, x_D = PD, which holds the average, because the magnitude grows with the length.
+The prompt powers are x_I = PN.I^2 << 2 shP and x_Q = PN.Q^2 << 2 shP, and the prompt's power is x_T = x_I + x_Q (57 bits).
+The lag-one correlation of the prompt is x_C = c << (shP + PS) (57 bits, signed), with dot from the FLL rule and PS the prompt shift of the slot's previous dump.
+Here c = dot, except that c = |dot| when n is 5 or more, or when the slot's averages before this dump give 3 PC > 2 PT (C/N0 T above 2).
+On the initializing dump x_C = 0.
+On any other dump whose n differs from NL, x_C = PC, which holds the average, because the prompt grows with the length.
+The unnormalized prompt stays below 2^26 in magnitude, so every x stays below 2^53 in magnitude.
 
-The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q, PT = x_T, PD = x_D and V = 0.
+The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q, PT = x_T, PC = x_C and V = 0.
 A TRACK dump averages each of the four as P = P + ((x - P) >>> V) and then sets V = min(V + 1, 4).
 The first TRACK dump, the first with the carrier step applied, therefore replaces all four, and the weight halves per dump down to the steady 1/16.
-With S = PT - PD, C/N0 is zero if S <= 0 or PD = 0, and otherwise
+With N = PT - PC, C/N0 is zero if PC <= 0 or N <= 0, and otherwise
 
-L = LOG(S) - LOG(PD) + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
+L = LOG(PC) - LOG(N) + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
 
 LOG(x) = 256 p + m for x >= 1, with p the index of the leading one of x and m the eight bits below it (filled with zeros below bit 0).
 LT(n) = round(256 log2(1000 / n)) for the actual length n from 1 to 20 (a length outside that range takes LT(1)):
 
 2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666, 1633, 1604, 1577, 1551, 1527, 1505, 1484, 1464, 1445.
 
-For a prompt of amplitude A with noise of variance sigma^2 in each component, PT tends to A^2 + 2 sigma^2 and PD to 2 sigma^2 (both at the scale of M) when A is well above sigma.
-Then S / PD = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
-The magnitude does not depend on the carrier phase, so a phase error does not count as noise.
-We do not take the noise from PQ, because a phase error of 0.2 rad rms, which keeps phase lock, puts about A^2 / 25 into it, while at 48 dB-Hz and 20 ms the noise sigma^2 is A^2 / 2500.
-At low C/N0 T the magnitude spreads less than the noise and the estimate reads high. Noise alone reads about 1.33 / T, which is 31 dB-Hz at 1 ms, 24 dB-Hz at 5 ms and 18 dB-Hz at 20 ms.
+This is a narrowband-wideband power ratio over a span of two dumps.
+For a prompt of amplitude A with noise of variance sigma^2 in each component, PT tends to A^2 + 2 sigma^2, and PC to A^2 because the noise of two dumps is independent.
+Then PC / N = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
+Noise alone gives the signed correlation a mean of zero, so the reading stays far below every threshold, and at 25 dB-Hz and 1 ms (C/N0 T = 0.32) the estimate has no bias.
+The signed correlation loses the pairs across a data or meander transition: with a fraction p of such pairs, PC falls to (1 - 2 p) A^2 and N rises by 2 p A^2.
+Above C/N0 T = 2 the sign of a single pair is clear, so the magnitude is taken there, and it is always taken at 5 ms and more, where the integrations are bit-aligned and up to half of the pairs cross a transition.
+Noise alone gives |dot| a mean of sigma^2, which reads 1 / T (23 dB-Hz at 5 ms, 17 dB-Hz at 20 ms).
+The correlation does not depend on the phase error itself, only on its change from one dump to the next, which is small for a loop's error.
+A change of delta rad rms from dump to dump takes about delta^2 A^2 from PC into N and caps C/N0 T near 1 / delta^2, so an independent phase error of 0.2 rad rms in every dump would cap the reading 14 dB above 1 / T.
 
-The noise test of ``make test-one TEST=unit_loop`` feeds 400 dumps of known C/N0 with a random phase error of 0.2 rad rms at 1, 5 and 20 ms, and requires the mean reading from the 41st dump on to lie within 2 dB of 35, 40, 45 and 50 dB-Hz.
+The estimate follows the truth within 2 dB from 25 to 50 dB-Hz at 1, 5, 10 and 20 ms (mean of the readings from the 41st dump on).
+The noise test of ``make test-one TEST=unit_loop`` feeds 400 dumps of known C/N0, with a phase error of 0.2 rad rms that varies as a sine over 200 dumps, at 1, 5, 10 and 20 ms and 25, 30, 35, 40, 45 and 50 dB-Hz, and requires that mean to lie within 2 dB of the truth.
+It also feeds noise alone at each length and requires the mean reading to lie at least 2 dB below 26 dB-Hz.
 
 Phase lock holds when PI > 4 PQ (averaged), that is cos 2 phi above 0.6, and power lock when CN0 is at least the profile's LOCK THRESHOLD.
 The slot is locked when both hold.
@@ -516,9 +535,8 @@ A profile keeps lock across an event when the lost flag stays clear and the carr
 For the dynamic profile a 10 g step gives a peak carrier error of 0.34 cycle and 260 ms without phase lock in the noiseless run of ``make test-one TEST=unit_loop``, with no slip.
 Its LOSS_TIME of 500 ms leaves margin above that dropout and still reports a real loss within half a second.
 The worked LOCK THRESHOLD is 26 dB-Hz, written as 26 x 256 = 6656.
-It lies 9 dB below the 35 dB-Hz floor, which covers the 2 dB of the estimate and the spread of single readings, and the noise test requires power lock on at least 90 % of its readings at every level.
-At 5 and 20 ms noise alone reads below the threshold.
-At 1 ms noise alone reads above it, so there a loss of the signal shows as a loss of phase lock.
+It lies 9 dB below the 35 dB-Hz floor, which covers the 2 dB of the estimate and the spread of single readings, and the noise test requires power lock on at least 90 % of its readings at every level from 35 dB-Hz.
+Noise alone reads below it at every length, so a loss of the signal shows as a loss of power lock as well as of phase lock.
 
 Slot window registers
 ---------------------
