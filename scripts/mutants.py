@@ -10,6 +10,7 @@ import subprocess
 import sys
 import tempfile
 import time
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join("dv", "mutants", "table.csv")
@@ -367,7 +368,8 @@ def draw(args):
         rows = []
         control_first = True
         for unit in [unit for unit in UNITS if unit in plan]:
-            pool = [item for item in candidates(unit) if (item["file"], item["line"]) not in taken]
+            pool = [item for item in candidates(unit) if (item["file"], item["line"]) not in taken
+                    and (not args.file or os.path.basename(item["file"]) in args.file)]
             by_kind = {kind: shuffled([item for item in pool if item["kind"] == kind], source)
                        for kind in ("control", "datapath")}
             count = plan[unit]
@@ -528,8 +530,10 @@ def run_test(folder, test, timeout):
     log_path = os.path.join(folder, "mutant.log")
     start = time.time()
     with open(log_path, "w") as log:
+        # every copy builds in its own folder, whatever the caller's build folder
+        environment = {name: value for name, value in os.environ.items() if name != "LMK_BUILD"}
         process = subprocess.Popen(["make", "--no-print-directory", "test-one", f"TEST={test}", "IN_SIMULATOR=1"], cwd=folder,
-                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True, env=environment)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -615,8 +619,7 @@ def run(args):
         baseline[test], elapsed = run_test(folder, test, args.timeout)
         print(f"baseline {test}: {baseline[test]} ({elapsed:.0f} s)", flush=True)
 
-    outcomes = []
-    for row in rows:
+    def one(row):
         folder = os.path.join(work, row["id"])
         copy_tree(folder)
         if baseline[row["test"]] != "passed":
@@ -630,11 +633,15 @@ def run(args):
             outcome = "equivalent" if run_proof(equivalent[row["id"]], work) else "survived, proof failed"
         if outcome != "killed" and row["id"] in waived:
             outcome = "waived"
-        outcomes.append((row, outcome, elapsed))
         print(f"{row['id']:>3} {row['unit']:6} {row['kind']:8} {row['test']:12} {outcome:12} {elapsed:6.0f} s",
               flush=True)
         if outcome in ("killed", "waived", "equivalent") and not args.keep:
             shutil.rmtree(folder)
+        return row, outcome, elapsed
+
+    # each mutant has its own copy, so they run side by side
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(one, rows))
 
     print()
     print(f"{'id':>3} {'unit':6} {'kind':8} {'operator':22} {'test':12} outcome")
@@ -657,6 +664,8 @@ def main():
     draw_parser.add_argument("--count", type=int, help="add this many rows to each given unit")
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows instead of appending")
     draw_parser.add_argument("--kind", choices=("control", "datapath"), help="draw only lines of this kind")
+    draw_parser.add_argument("--file", nargs="+", action="extend", default=[],
+                             help="draw only from these files of the unit (base names)")
     relocate_parser = commands.add_parser("relocate", help="follow lines that moved, drop rows whose line is gone")
     relocate_parser.add_argument("--dry-run", action="store_true", help="report without writing")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
@@ -664,6 +673,8 @@ def main():
     run_parser.add_argument("--id", nargs="+", action="extend", default=[])
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("LMK_JOBS", max(1, (os.cpu_count() or 2) // 2))),
+                            help="mutants run side by side")
     args = parser.parse_args()
     ROOT = os.path.abspath(args.root)
     if args.command == "draw":
