@@ -1,0 +1,49 @@
+# Writes the figures that the layout report reads, after the final timing of the routed design.
+set figures_file $::env(REPORTS_DIR)/6_figures.rpt
+set out [open $figures_file w]
+
+# TIMING
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  puts $out "## timing $corner"
+  puts $out [format "setup_ws_ns %.4f" [expr {[sta::worst_slack_scene $scene max] * 1e9}]]
+  puts $out [format "hold_ws_ns %.4f" [expr {[sta::worst_slack_scene $scene min] * 1e9}]]
+  puts $out [format "setup_tns_ns %.4f" [expr {[sta::total_negative_slack_scene_cmd $scene max] * 1e9}]]
+}
+
+# ANTENNAS
+puts $out "## antenna"
+puts $out "antenna_nets [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.rpt]"
+
+# AREA
+set block [ord::get_db_block]
+set dbu [expr {double([$block getDefUnits])}]
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set die_area [expr {[$die dx] / $dbu * [$die dy] / $dbu}]
+set core_area [expr {[$core dx] / $dbu * [$core dy] / $dbu}]
+set cell_area 0.0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] eq "CORE_SPACER" || [$master isFiller]} {
+    continue
+  }
+  set cell_area [expr {$cell_area + [$master getWidth] / $dbu * [$master getHeight] / $dbu}]
+}
+puts $out "## area"
+puts $out [format "die_um2 %.1f" $die_area]
+puts $out [format "die_size_um %.2f %.2f" [expr {[$die dx] / $dbu}] [expr {[$die dy] / $dbu}]]
+puts $out [format "core_um2 %.1f" $core_area]
+puts $out [format "cell_um2 %.1f" $cell_area]
+puts $out [format "utilization_percent %.2f" [expr {100.0 * $cell_area / $core_area}]]
+puts $out "macros $macros"
+close $out
+
+# POWER
+# Vectorless, at the default activity of the inputs.
+foreach corner $::env(CORNERS) {
+  report_power -scene $corner > $::env(REPORTS_DIR)/6_power_$corner.rpt
+}
