@@ -124,3 +124,92 @@ eqcheck:
 	done
 	$(EQCHECK_SCRIPT) $(EQCHECK_DIR) $(addprefix lmk_,$(EQCHECK_UNITS)) > $(EQCHECK_DIR)/summary.txt; \
 	  status=$$?; cat $(EQCHECK_DIR)/summary.txt; exit $$status
+
+# LAYOUT
+# The layout of lmk_top on IHP SG13G2 with the stock flow, its gate-level run and the PDK's DRC,
+# each outside CI. The settings are in syn/pnr. PNR_FLOW picks the flow: hard lays out one
+# correlator engine and places it twelve times in the top, flat lays out the whole netlist at once.
+# Every flow run stops past PNR_MEMORY_GIB of resident memory or PNR_MINUTES of wall clock.
+include tools/pnr.mk
+
+PNR_FLOW           ?= hard
+PNR_BUILD          := $(abspath $(or $(LMK_BUILD),build)/pnr)
+PNR_WORK            = $(PNR_BUILD)/$(PNR_FLOW)
+PNR_NETLIST        ?= $(SYNTH_DIR)/lmk_top/lmk_top.v
+PNR_ENGINE_NETLIST ?= $(SYNTH_DIR)/lmk_corr/lmk_corr.v
+PNR_MEMORY_GIB     ?= 14
+PNR_MINUTES        ?= 60
+PNR_CORES          ?= 4
+PNR_LIMITS         := bash syn/pnr/run_flow.sh
+PNR_DIR             = $(PNR_WORK)/$(1)/ihp-sg13g2/$(2)/base
+PNR_TOP             = $(if $(filter flat,$(PNR_FLOW)),lmk_top_flat,lmk_top_hard)
+PNR_ENGINE          = $(call PNR_DIR,results,lmk_corr)
+PNR_ARGS            = WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-engine pnr-report gatelevel drc
+
+ifeq ($(PNR_FLOW),flat)
+pnr:
+	@mkdir -p $(PNR_WORK)
+	$(PNR_LIMITS) $(PNR_WORK)/flow.log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) $(PNR_ARGS) \
+	  DESIGN_CONFIG=$(abspath syn/pnr/flat/config.mk) LMK_NETLIST=$(abspath $(PNR_NETLIST))
+	$(MAKE) --no-print-directory pnr-report
+else
+pnr: pnr-engine
+	$(call PNR_SYNTH_AROUND_ENGINE,$(PNR_ENGINE)/lmk_corr_slow.lib,$(PNR_WORK)/lmk_top_hard.v) \
+	  > $(PNR_WORK)/synth_top.log 2>&1
+	# The engine number changes no logic, and the router takes no parameters on a macro.
+	sed -i 's/lmk_corr #(\.ENGINE([^)]*))/lmk_corr/' $(PNR_WORK)/lmk_top_hard.v
+	$(PNR_LIMITS) $(PNR_WORK)/flow.log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) $(PNR_ARGS) \
+	  DESIGN_CONFIG=$(abspath syn/pnr/hard/config.mk) LMK_NETLIST=$(PNR_WORK)/lmk_top_hard.v \
+	  LMK_ENGINE_DIR=$(PNR_ENGINE)
+	$(MAKE) --no-print-directory pnr-report
+endif
+
+pnr-engine:
+	@mkdir -p $(PNR_WORK)
+	$(PNR_LIMITS) $(PNR_WORK)/engine.log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) $(PNR_ARGS) \
+	  DESIGN_CONFIG=$(abspath syn/pnr/engine/config.mk) \
+	  LMK_ENGINE_NETLIST=$(abspath $(PNR_ENGINE_NETLIST)) finish generate_abstract
+
+pnr-report:
+ifneq ($(PNR_FLOW),flat)
+	@echo "engine (lmk_corr macro)"
+	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,lmk_corr)
+	@echo "top ($(PNR_TOP))"
+endif
+	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,$(PNR_TOP))
+
+# GATE LEVEL
+# The routed netlist from unknown values with the PDK's cell and SRAM models: the engine in its own
+# bench, then the whole top through reset, register accesses and a tracking test.
+GATE_BUILD    = $(PNR_BUILD)/gate_$(PNR_FLOW)
+GATE_SEED    ?= 1
+GATE_TESTS   ?= sys_reg_reset sys_reg_rw_random track_sample_once
+GATE_MINUTES ?= 90
+GATE_PDK     := $(or $(PDK_ROOT),/opt/pdk)/ihp-sg13g2/libs.ref
+GATE_MODELS   = $(GATE_PDK)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                $(GATE_PDK)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                $(wildcard $(GATE_PDK)/sg13g2_sram/verilog/RM_IHPSG13_*.v)
+GATE_NETLISTS = $(call PNR_DIR,results,$(PNR_TOP))/6_final.v \
+                $(if $(filter flat,$(PNR_FLOW)),,$(PNR_ENGINE)/6_final.v)
+
+gatelevel:
+	@mkdir -p $(GATE_BUILD)
+	@test -s $(call PNR_DIR,results,$(PNR_TOP))/6_final.v || { echo "gatelevel: no routed netlist, run make pnr"; exit 1; }
+ifneq ($(PNR_FLOW),flat)
+	sed 's/^module lmk_corr(/module lmk_corr_routed(/' $(PNR_ENGINE)/6_final.v > $(GATE_BUILD)/lmk_corr_routed.v
+	$(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/corr.f $(GATE_BUILD)/lmk_corr_routed.v $(GATE_MODELS) \
+	  --top tb --seed $(GATE_SEED) +seed=$(GATE_SEED) > $(GATE_BUILD)/unit_corr.log 2>&1
+	grep -q 'TEST PASSED' $(GATE_BUILD)/unit_corr.log
+endif
+	@for test in $(GATE_TESTS); do \
+	  $(PNR_LIMITS) $(GATE_BUILD)/top_$$test.log $(PNR_MEMORY_GIB) $(GATE_MINUTES) \
+	    $(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/top.f $(GATE_MODELS) $(GATE_NETLISTS) \
+	    --top tb_top --seed $(GATE_SEED) +SEED=$(GATE_SEED) +TEST=$$test || exit 1; \
+	  grep -q "TEST PASSED: $$test" $(GATE_BUILD)/top_$$test.log || { echo "gatelevel: $$test failed"; exit 1; }; \
+	done
+
+# PDK DRC
+drc:
+	$(PYTHON) syn/pnr/drc.py $(call PNR_DIR,results,$(PNR_TOP))/6_final.gds $(PNR_BUILD)/drc_$(PNR_FLOW)
