@@ -31,8 +31,8 @@ typedef struct {
   longint    pi;
   longint    pq;
   longint    pt;
-  longint    pd;
-  longint    ml;                   // 32 bits
+  longint    pc;                   // 57 bits signed
+  int unsigned ps;                 // prompt shift of the last dump
   int unsigned nl;
   int unsigned v;
   bit [4:0]  el;
@@ -219,33 +219,28 @@ class lmk_model_loop;
   endfunction
 
   // POWERS AND LOCK
-  // Squares of 32-bit magnitudes need the full unsigned 64 bits before the shift
-  static function longint square_shifted(longint value);
-    longint unsigned magnitude = value < 0 ? -value : value;
-    return longint'((magnitude * magnitude) >> 8);
-  endfunction
-
-  function void set_powers(int s, longint x_i, longint x_q, longint x_t, longint x_d);
+  function void set_powers(int s, longint x_i, longint x_q, longint x_t, longint x_c);
     state[s].pi = x_i;
     state[s].pq = x_q;
     state[s].pt = x_t;
-    state[s].pd = x_d;
+    state[s].pc = x_c;
     state[s].v = 0;
   endfunction
 
-  function void average_powers(int s, longint x_i, longint x_q, longint x_t, longint x_d);
+  function void average_powers(int s, longint x_i, longint x_q, longint x_t, longint x_c);
     state[s].pi = state[s].pi + ((x_i - state[s].pi) >>> state[s].v);
     state[s].pq = state[s].pq + ((x_q - state[s].pq) >>> state[s].v);
     state[s].pt = state[s].pt + ((x_t - state[s].pt) >>> state[s].v);
-    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> state[s].v);
+    state[s].pc = state[s].pc + ((x_c - state[s].pc) >>> state[s].v);
     state[s].v = (state[s].v < 4) ? state[s].v + 1 : 4;
   endfunction
 
+  // Lag-one correlation against the wideband power
   function void update_cn0(int s, int unsigned n);
-    longint signal = state[s].pt - state[s].pd;
-    if (signal <= 0 || state[s].pd == 0) state[s].cn0 = 0;
+    longint noise = state[s].pt - state[s].pc;
+    if (state[s].pc <= 0 || noise <= 0) state[s].cn0 = 0;
     else begin
-      longint l = log_domain(signal) - log_domain(state[s].pd) + length_term(n);
+      longint l = log_domain(state[s].pc) - log_domain(noise) + length_term(n);
       longint c = (3083 * l) >>> 10;
       state[s].cn0 = (c < 0) ? 0 : (c > 65535) ? 65535 : int'(c);
     end
@@ -321,9 +316,9 @@ class lmk_model_loop;
     longint x_i;
     longint x_q;
     longint x_t;
-    longint x_d;
-    longint mp;
-    longint magnitude;
+    longint x_c;
+    longint cross_product = 0;
+    longint dot_product = 0;
     int unsigned n;
     int b = dump.band;
     lmk_loop_profile_t prof = profile[dump.profile];
@@ -389,14 +384,24 @@ class lmk_model_loop;
     en = '{value[0] >>> she, value[1] >>> she, value[4] >>> she, value[5] >>> she};
     x_i = (pn_i * pn_i) <<< (2 * shp);
     x_q = (pn_q * pn_q) <<< (2 * shp);
+    x_t = x_i + x_q;
 
-    // PLL DISCRIMINATOR AND PROMPT MAGNITUDE
-    vector(pn_i <<< 2, pn_q <<< 2, ep, mp);
-    magnitude = (mp <<< shp) & 32'hFFFF_FFFF;
-    x_t = square_shifted(magnitude);
-    if (init) x_d = 0;
-    else if (n != state[s].nl) x_d = state[s].pd;
-    else x_d = square_shifted(magnitude - state[s].ml);
+    // PLL DISCRIMINATOR
+    vector(pn_i <<< 2, pn_q <<< 2, ep, unused);
+
+    // LAG-ONE CORRELATION
+    // The magnitude is taken at 5 ms and more, and above C/N0 T = 2 by the averages so far
+    if (!init) begin
+      cross_product = state[s].pp_i * pn_q - state[s].pp_q * pn_i;
+      dot_product = state[s].pp_i * pn_i + state[s].pp_q * pn_q;
+    end
+    if (init) x_c = 0;
+    else if (n != state[s].nl) x_c = state[s].pc;
+    else begin
+      longint c = dot_product;
+      if (n >= 5 || 3 * state[s].pc > 2 * state[s].pt) c = magnitude_of(dot_product);
+      x_c = c <<< (shp + state[s].ps);
+    end
 
     // DLL DISCRIMINATOR
     if (en[0] != 0 || en[1] != 0 || en[2] != 0 || en[3] != 0) begin
@@ -420,7 +425,7 @@ class lmk_model_loop;
       state[s].c0 = dump.code_rate;
       state[s].r0 = longint'($signed(dump.carr_rate));
       state[s].k = 0;
-      set_powers(s, x_i, x_q, x_t, x_d);
+      set_powers(s, x_i, x_q, x_t, x_c);
       update_cn0(s, n);
       state[s].phase_lock = 0;
       state[s].power_lock = 0;
@@ -449,11 +454,13 @@ class lmk_model_loop;
       eu = state[s].k * (longint'(1) <<< 19) + ep;
 
       // FLL DISCRIMINATOR
+      // Four quadrants in a 1 ms pull-in, while the previous dump left phase lock clear
       begin
-        longint cross_product = state[s].pp_i * pn_q - state[s].pp_q * pn_i;
-        longint dot_product = state[s].pp_i * pn_i + state[s].pp_q * pn_q;
         longint angle;
         vector(dot_product >>> 14, cross_product >>> 14, angle, unused);
+        if (n == 1 && !state[s].phase_lock && (dot_product >>> 14) < 0 &&
+            magnitude_of(angle) >= (longint'(1) <<< 17))
+          angle = (angle > 0) ? angle - (longint'(1) <<< 19) : angle + (longint'(1) <<< 19);
         df = angle + 16 * state[s].s2;
       end
 
@@ -488,8 +495,8 @@ class lmk_model_loop;
       end
 
       // LOCK AND C/N0
-      if (track) average_powers(s, x_i, x_q, x_t, x_d);
-      else set_powers(s, x_i, x_q, x_t, x_d);
+      if (track) average_powers(s, x_i, x_q, x_t, x_c);
+      else set_powers(s, x_i, x_q, x_t, x_c);
       update_cn0(s, n);
       update_lock(s, prof, n);
       state[s].dp = eu;
@@ -504,7 +511,7 @@ class lmk_model_loop;
       state[s].s1 = commit ? step : 0;
     end
 
-    state[s].ml = magnitude;
+    state[s].ps = shp;
     state[s].nl = n;
 
     if (!commit) begin

@@ -114,10 +114,12 @@ class lmk_acq_bench extends lmk_track_bench;
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K1, 32'd762921);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K2, 32'd942405);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K3, 32'd0);
-    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K1, 32'd43198337);
-    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K2, 32'd273745);
-    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_DLL_K1, 32'd439805);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K1, 32'd64949878);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K2, 32'd0);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_DLL_K1, 32'd879609);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_LOCK, {16'(loss_time), 16'(threshold)});
+    model.loop.profile[p] = '{ctrl: 32'h0A, pll_k: '{762921, 942405, 0}, fll_k: '{64949878, 0},
+                              dll_k: 879609, lock_threshold: 16'(threshold), loss_time: 16'(loss_time)};
   endtask
 
   task loop_lock(int unsigned slot, output bit [31:0] value);
@@ -329,9 +331,8 @@ class lmk_acq_bench extends lmk_track_bench;
     if (resp != RESP_OKAY) fail($sformatf("CLONE_CTRL start answered %0d", resp));
   endtask
 
-  // Polls CLONE_STATUS until busy clears and compares the outcome with the model. The lock runs
-  // leave the source's rates to the loops, so they skip the comparison.
-  task finish_clone(output bit [3:0] status, input bit compare = 1'b1);
+  // Polls CLONE_STATUS until busy clears and compares the outcome with the model
+  task finish_clone(output bit [3:0] status);
     bit [3:0] want;
     longint unsigned limit = env.cycle() + 40 * ROUND_CYCLES;
     do begin
@@ -345,7 +346,6 @@ class lmk_acq_bench extends lmk_track_bench;
       CLONE_REJECTED: want = 4'b1000;
       default: want = 4'b0001;
     endcase
-    if (!compare) return;
     if (clone_model.ambiguous)
       fail("the clone start fell inside the source's write-back window, so the test cannot tell the capture");
     if (status != want)
@@ -355,6 +355,32 @@ class lmk_acq_bench extends lmk_track_bench;
       $display("%s: clone of slot %0d onto slot %0d captured block %0d, %0d write-backs postponed for a crossing and %0d for a pending epoch",
                name, clone_model.request.source, clone_model.request.target, clone_model.capture_block,
                clone_model.deferred_crossing, clone_model.deferred_pending);
+  endtask
+
+  // LOOP STATE OF THE CLONE
+  // The loops copy the source's integrators on the clone event, which comes between the start and
+  // the end seen by finish_clone, after every dump of the source already served. The model takes
+  // the event here, so a source dump whose service overlaps that span would leave the order open.
+  task clone_loops();
+    longint unsigned start_cycle = clone_model.request.cycle;
+    int unsigned source = clone_model.request.source;
+    int unsigned target = clone_model.request.target;
+    model.advance(env.cycle());
+    foreach (model.loop.trace[t]) begin
+      lmk_loop_trace_t entry = model.loop.trace[t];
+      if (entry.slot != source) continue;
+      if (entry.written + 8 >= start_cycle && entry.cycle <= env.cycle() + 8)
+        fail($sformatf("source dump of epoch %0d served from cycle %0d to %0d, across the clone from cycle %0d to %0d, so the event's order is open",
+                       entry.epoch, entry.cycle, entry.written, start_cycle, env.cycle()));
+    end
+    foreach (model.loop.trace[t])
+      if (model.loop.trace[t].slot == target && model.loop.trace[t].cycle > start_cycle)
+        fail($sformatf("target slot %0d dumped on cycle %0d before the clone ended", target,
+                       model.loop.trace[t].cycle));
+    model.clone_event(source, target, clone_model.slots[target].generation, clone_model.request.freq_offset);
+    $display("%s: clone event for slot %0d from slot %0d, generation %0d, F %0d A %0d stage %s", name, target,
+             source, clone_model.slots[target].generation, model.loop.state[target].f, model.loop.state[target].a,
+             model.loop.state[target].stage.name());
   endtask
 
   // Target words as the clone wrote them, read while the target is still armed
@@ -862,11 +888,12 @@ class lmk_acq_tests;
     bench.geometry_offsets(0, 0, 1, env.fe.strobes + 2000, code_offset, carr_offset, freq_offset);
     bench.wait_round_offset(100);
     bench.clone(bench.clone_request(4, 17, 1, code_offset, carr_offset, freq_offset, 1, 0), predicted, resp);
-    bench.finish_clone(status, 1'b0);
+    bench.finish_clone(status);
     if (!status[1]) begin
       bench.fail("the clone did not end done");
       return;
     end
+    bench.clone_loops();
     begin
       bit [63:0] value;
       lmk_ctx_pkg::ctx_param_t param;
@@ -889,8 +916,11 @@ class lmk_acq_tests;
       if (locked_at == 0 || ms > 20.0)
         bench.fail($sformatf("target phase lock %0.2f ms after its start, limit 20 ms", ms));
     end
-    bench.drain();
-    foreach (bench.drained[r]) observed.push_back(lmk_track_bench::convert(bench.drained[r]));
+    bench.finish_acq(observed);
+    if (bench.model.loop.state[17].gen != bench.clone_model.slots[17].generation ||
+        bench.model.loop.state[17].stage != LOOP_TRACK)
+      bench.fail($sformatf("target slot 17 is in loop stage %s with generation %0d, so no dump of the clone was compared",
+                           bench.model.loop.state[17].stage.name(), bench.model.loop.state[17].gen));
     bench.check_epochs(observed, 4, 17, GPS_CODE_LEN);
   endtask
 

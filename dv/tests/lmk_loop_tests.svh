@@ -34,12 +34,27 @@ class lmk_loop_coeffs;
     real beta = (order == 3) ? 1.04 : 0.625;
     real rho = $exp(-pll_bandwidth * t / beta);
     real kappa[3];
-    real rf = $exp(-fll_bandwidth * t / 0.625);
-    real a = 2.0 * rf * rf * (rf - 1.0) ** 2;
-    real b = 4.0 * rf * (rf - 1.0) ** 2 + 4.0 * rf * rf * (rf - 1.0);
-    real u = (a / (rf + 1.0) - b) / (rf + 1.0);
-    real phi1 = u * rf + a / (rf + 1.0);
-    real phi2 = u - phi1;
+    real rf;
+    real phi1;
+    real phi2;
+
+    // The FLL is one order below the PLL
+    if (order == 3) begin
+      real a;
+      real b;
+      real u;
+      rf = $exp(-fll_bandwidth * t / 0.625);
+      a = 2.0 * rf * rf * (rf - 1.0) ** 2;
+      b = 4.0 * rf * (rf - 1.0) ** 2 + 4.0 * rf * rf * (rf - 1.0);
+      u = (a / (rf + 1.0) - b) / (rf + 1.0);
+      phi1 = u * rf + a / (rf + 1.0);
+      phi2 = u - phi1;
+    end else begin
+      rf = $exp(-fll_bandwidth * t / 0.25);
+      phi1 = 2.0 * rf * rf * (1.0 - rf) / (1.0 + rf);
+      phi2 = 0.0;
+    end
+
     if (order == 3) begin
       real q = 3.0 - 3.0 * rho;
       real c2 = 6.0 * rho * (rho + q);
@@ -87,10 +102,10 @@ class lmk_loop_bench extends lmk_track_bench;
 
   // Pull-in in profile 0 and dynamic in profile 1, as tabled in the loop specification
   task standard_profiles(bit [15:0] lock_threshold = 16'd6656);
-    lmk_loop_coeffs pull_in = new(15.0, 2, 8.0, 2.0, 1);
+    lmk_loop_coeffs pull_in = new(15.0, 2, 10.0, 4.0, 1);
     lmk_loop_coeffs dynamic = new(30.0, 3, 2.0, 0.5, 5);
-    lmk_check(pull_in.pll_k[0] == 762921 && pull_in.pll_k[1] == 942405 && pull_in.fll_k[0] == 43198337 &&
-              pull_in.fll_k[1] == 273745 && pull_in.dll_k == 439805,
+    lmk_check(pull_in.pll_k[0] == 762921 && pull_in.pll_k[1] == 942405 && pull_in.fll_k[0] == 64949878 &&
+              pull_in.fll_k[1] == 0 && pull_in.dll_k == 879609,
               "pull-in coefficients from the bandwidth formulas differ from the specification's table");
     lmk_check(dynamic.pll_k[0] == 4658893 && dynamic.pll_k[1] == 11457992 && dynamic.pll_k[2] == 101799 &&
               dynamic.fll_k[0] == 10687488 && dynamic.fll_k[1] == 16888 && dynamic.dll_k == 109951,
@@ -322,12 +337,18 @@ class lmk_loop_tests;
       "loop_pull_in_short":       loop_pull_in(env, name, 20);
       "loop_gps_bitsync":         loop_gps_bitsync(env, name, 200, 3, 2);
       "loop_gps_bitsync_short":   loop_gps_bitsync(env, name, 90, 1, 1);
+      "loop_gps_bitsync_quick":   loop_gps_bitsync(env, name, 47, 1, 1, 1'b1);
       "loop_glo_meander":         loop_glo_meander(env, name, 520, 1'b1);
       "loop_glo_meander_short":   loop_glo_meander(env, name, 90, 1'b0);
+      "loop_glo_meander_quick":   loop_glo_meander(env, name, 37, 1'b0, 1'b1);
       "loop_rearm_queued":        loop_rearm_queued(env, name);
       "loop_commit_words":        loop_commit_words(env, name);
       "loop_low_cn0":             loop_low_cn0(env, name, 100);
       "loop_low_cn0_short":       loop_low_cn0(env, name, 20);
+      "loop_signal_loss_1ms":     loop_signal_loss(env, name, 1, 1'b0);
+      "loop_signal_loss_20ms":    loop_signal_loss(env, name, 20, 1'b0);
+      "loop_signal_loss_1ms_full":  loop_signal_loss(env, name, 1, 1'b1);
+      "loop_signal_loss_20ms_full": loop_signal_loss(env, name, 20, 1'b1);
       default: found = 1'b0;
     endcase
   endtask
@@ -492,13 +513,16 @@ class lmk_loop_tests;
   // edge from its 1 ms prompts, switches itself to 20 ms in the dynamic profile at a bit edge, and
   // sends its symbols. The edge must sit where the generator puts it, the dumps after the switch
   // must be 20 ms apart in profile 1, and every symbol must carry the generator's data bit.
-  // Simulated duration is the given length.
+  // The quick run starts the slot four epochs before a bit edge at which the data changes, so that
+  // one count declares the edge and the slot switches one bit later. Simulated duration is the
+  // given length.
   static task loop_gps_bitsync(lmk_env env, string name, int unsigned length_ms, int unsigned threshold,
-                               int unsigned margin);
+                               int unsigned margin, bit quick = 1'b0);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
     lmk_model_rec dumps[$];
     lmk_loop_coeffs long_profile = new(8.0, 3, 1.0, 0.5, 20);
+    lmk_sat sat;
     int unsigned slot = 17;
     longint start;
     int unsigned count;
@@ -506,13 +530,14 @@ class lmk_loop_tests;
     bit [31:0] word0;
     bit [1:0] resp;
 
-    void'(bench.add_gps(9, 700.0, -1500.0));
+    sat = bench.add_gps(9, 700.0, -1500.0);
     env.max_cycles = 64'(length_ms + 6) * 80_000;
     bench.setup();
     bench.standard_profiles();
     bench.profile(2, 32'h0F, long_profile, 16'd7680, 16'd200);
     bench.bsync(1'b1, 20, 2, threshold, margin, 16, 4, 2);
     start = bench.block_ahead(BAND_GPS, 8);
+    if (quick) quick_start(bench, sat, start, 1, 16);
     bench.arm_owned(slot, bench.offset_truth(0, 1, start, 1, 10.0, 0.05), 1'b1, 1'b1);
     while (env.fe.strobes < start * 256 + 64'(length_ms) * 40_000) env.wait_cycles(2000);
     bench.check_bsync_words(slot, "end of run");
@@ -538,12 +563,33 @@ class lmk_loop_tests;
     $display("%s: %0d dumps of 20 ms, %0d symbols", name, long_dumps, count);
   endtask
 
+  // Moves the satellite by whole code periods, so that the slot starts at the given ms-in-bit, and
+  // for GPS picks a data seed whose bit changes at the next edge. The model takes the samples as
+  // sent, so a change before the arm needs nothing else.
+  static function void quick_start(lmk_loop_bench bench, lmk_sat sat, longint start, int unsigned antenna,
+                                   int unsigned ms_in_bit);
+    lmk_track_arm_t arm = bench.offset_truth(0, antenna, start, 1, 0.0, 0.0);
+    longint bit_index;
+    sat.code_chips += real'(sat.code_len()) * real'((ms_in_bit + 20 - arm.epoch % 20) % 20);
+    arm = bench.offset_truth(0, antenna, start, 1, 0.0, 0.0);
+    if (arm.epoch % 20 != ms_in_bit)
+      bench.fail($sformatf("start epoch %0d, the quick run needs ms-in-bit %0d", arm.epoch, ms_in_bit));
+    if (sat.glonass) return;
+    bit_index = longint'(arm.epoch) / 20;
+    while (lmk_sat::hash_bit(sat.data_seed, bit_index) == lmk_sat::hash_bit(sat.data_seed, bit_index + 1))
+      sat.data_seed++;
+    $display("%s: start at epoch %0d, data seed %0d", bench.name, arm.epoch, sat.data_seed);
+  endfunction
+
   // GLONASS MEANDER, BIT EDGE AND TIME MARK
   // A GLONASS slot starts 200 ms before the time mark of its string. Bit synchronization finds the
   // meander edge and the bit edge, switches the slot to 20 ms with the partial at 10 ms and the
   // meander wipe (DR-7), and, in the full run, finds the time mark on the thesis's bits. Symbols
-  // must carry the generator's data and the mark. Simulated duration is the given length.
-  static task loop_glo_meander(lmk_env env, string name, int unsigned length_ms, bit expect_mark);
+  // must carry the generator's data and the mark. The quick run starts the slot three epochs
+  // before mid-bit, so that the first sign change, the meander's, declares both edges at once.
+  // Simulated duration is the given length.
+  static task loop_glo_meander(lmk_env env, string name, int unsigned length_ms, bit expect_mark,
+                               bit quick = 1'b0);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
     lmk_model_rec dumps[$];
@@ -565,8 +611,10 @@ class lmk_loop_tests;
     bench.setup();
     bench.standard_profiles();
     bench.profile(2, 32'h0F, long_profile, 16'd7680, 16'd200);
-    bench.bsync(1'b1, 20, 2, 16, 4, 2, 1, 2);
+    if (quick) bench.bsync(1'b1, 20, 2, 16, 4, 1, 1, 2);
+    else bench.bsync(1'b1, 20, 2, 16, 4, 2, 1, 2);
     start = bench.block_ahead(BAND_GLO, 16);
+    if (quick) quick_start(bench, sat, start, 2, 7);
     bench.arm_owned(slot, bench.offset_truth(0, 2, start, 1, -10.0, 0.05), 1'b1, 1'b1);
     while (env.fe.strobes < start * 128 + 64'(length_ms) * 40_000) env.wait_cycles(2000);
     bench.check_bsync_words(slot, "end of run");
@@ -696,6 +744,162 @@ class lmk_loop_tests;
         bench.fail($sformatf("slot %0d ambiguity count %0d after the dump of epoch %0d at 1 ms", slot,
                              bench.model.loop.trace[t].k, bench.model.loop.trace[t].epoch));
     bench.check_meas(observed, slot, 0, 0, 0, 25.0, 300.0e-9, checked);
+  endtask
+
+  // LOSS OF THE SIGNAL UNDER A LOCKED SLOT
+  // A GPS slot on the hardware loops locks at 45 dB-Hz, and then the satellite's signal is switched
+  // off. At 1 ms the slot runs a pull-in profile. At 20 ms it is armed into a 20 ms profile with the
+  // partial on the bit edge, so the split-bit combining keeps every bit's energy. Every record is
+  // compared with the model, and so are the loop words after every dump from the switch on. The
+  // words must also follow the loss rules by themselves: the timer adds the length of every dump
+  // without lock, and the lost flag, the sticky LOST bit and interrupt bit LOCK rise on the dump at
+  // which it reaches LOSS_TIME, with power lock clear. The full run keeps the worked LOCK
+  // THRESHOLD of 26 dB-Hz, against which noise alone must read low, and a LOSS_TIME of 100 ms.
+  // The short run sets the
+  // threshold 1.5 dB below the reading at the switch and LOSS_TIME to one integration, so the loss
+  // comes within a few integrations. Simulated duration about 70 ms (1 ms) and 330 ms (20 ms)
+  // for the short run.
+  static task loop_signal_loss(lmk_env env, string name, int unsigned int_len, bit full);
+    lmk_loop_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    lmk_loop_coeffs pull_in = new(15.0, 2, 10.0, 4.0, 1);
+    lmk_loop_coeffs long_profile = new(8.0, 3, 1.0, 0.5, 20);
+    lmk_sat sat;
+    lmk_track_arm_t arm;
+    int unsigned slot = 11;
+    int unsigned profile_index = (int_len == 1) ? 3 : 4;
+    int unsigned settle_dumps = (int_len == 1) ? 30 : 8;
+    int unsigned loss_time;
+    int unsigned threshold = 6656;
+    int unsigned run_ms;
+    longint start;
+    longint unsigned off_strobe = 0;
+    longint unsigned lost_strobe = 0;
+    longint unsigned limit;
+    bit [31:0] previous;
+    bit [31:0] previous_epoch;
+    int unsigned dumps_seen;
+    int unsigned dumps_after = 0;
+    int unsigned pulses;
+    bit power_dropped = 0;
+
+    sat = bench.add_gps(6, 400.0, 1300.0);
+    sat.cn0 = 45.0;
+    if (full) run_ms = (int_len == 1) ? 400 : 3000;
+    else run_ms = (int_len == 1) ? 90 : 360;
+    env.max_cycles = 64'(run_ms + 10) * 80_000;
+    bench.setup();
+    bench.standard_profiles();
+    bench.profile(3, 32'h0A, pull_in, 16'd6656, 16'd100);
+    bench.profile(4, 32'h0F, long_profile, 16'd6656, 16'd500);
+    start = bench.block_ahead(BAND_GPS, 8);
+    arm = bench.offset_truth(0, 0, start, int_len, (int_len == 1) ? 5.0 : 1.0, (int_len == 1) ? 0.02 : 0.01);
+    if (int_len == 20) arm.partial = (20 - arm.epoch % 20) % 20;
+    arm.profile = profile_index;
+    bench.arm_owned(slot, arm, 1'b1, 1'b0);
+    $display("%s: slot %0d armed at epoch %0d, integration %0d ms, partial %0d", name, slot, arm.epoch, int_len,
+             arm.partial);
+
+    // LOCK
+    limit = start * 256 + 64'(run_ms / 2) * 40_000;
+    forever begin
+      lmk_loop_trace_t entry;
+      int unsigned dumps = 0;
+      env.wait_cycles(4000);
+      bench.model.advance(env.cycle());
+      foreach (bench.model.loop.trace[t]) if (bench.model.loop.trace[t].slot == slot) dumps++;
+      if (dumps >= settle_dumps && bench.loop_trace(slot, entry) && entry.phase_lock && entry.power_lock &&
+          entry.stage == LOOP_TRACK)
+        break;
+      if (env.fe.strobes > limit) begin
+        bench.fail($sformatf("slot %0d not locked at %0d ms in the model after %0d dumps", slot, int_len, dumps));
+        bench.finish(observed);
+        return;
+      end
+    end
+    bench.check_loop_words(slot, "lock");
+    begin
+      lmk_loop_trace_t entry;
+      bit [1:0] resp;
+      env.host.read_loop_word(slot, 0, previous, resp);
+      void'(bench.loop_trace(slot, entry));
+      previous_epoch = entry.epoch;
+      if (full) loss_time = 100;
+      else begin
+        // 1.5 dB is 384 in 2^-8 dB-Hz
+        threshold = entry.cn0 - 384;
+        loss_time = int_len;
+        if (int_len == 1) bench.profile(3, 32'h0A, pull_in, 16'(threshold), 16'(loss_time));
+        else bench.profile(4, 32'h0F, long_profile, 16'(threshold), 16'(loss_time));
+      end
+      $display("%s: locked with C/N0 %0.1f dB-Hz, threshold %0.1f dB-Hz, LOSS_TIME %0d ms", name,
+               real'(entry.cn0) / 256.0, real'(threshold) / 256.0, loss_time);
+    end
+
+    // SWITCH OFF
+    // A loss during the pull-in leaves the sticky bit and the interrupt set, so both are cleared
+    env.host.write(env.host.slot_addr(slot, 32'(lmk_reg_pkg::ADDR_SLOT_LOOP)), 32'h8);
+    bench.model.loop.state[slot].lost_sticky = 0;
+    env.host.write(R_IRQ_STATUS, 32'h1 << lmk_reg_pkg::IRQ_LOCK_LSB);
+    pulses = bench.model.loop.lock_lost_pulses;
+    sat.cn0 = -200.0;
+    off_strobe = env.fe.strobes;
+    $display("%s: signal off at input sample %0d", name, off_strobe);
+    bench.model.advance(env.cycle());
+    dumps_seen = bench.model.expect_slot[slot].size();
+    limit = start * 256 + 64'(run_ms) * 40_000;
+    while (env.fe.strobes < limit && dumps_after < 2) begin
+      lmk_loop_trace_t entry;
+      bit [31:0] value;
+      bit [31:0] irq;
+      bit [1:0] resp;
+      bit locked;
+      int unsigned n;
+      env.wait_cycles(1000);
+      bench.model.advance(env.cycle());
+      if (bench.model.expect_slot[slot].size() == dumps_seen) continue;
+      dumps_seen = bench.model.expect_slot[slot].size();
+      bench.check_loop_words(slot, "after the switch");
+      env.host.read_loop_word(slot, 0, value, resp);
+      env.host.read(R_IRQ_STATUS, irq);
+      void'(bench.loop_trace(slot, entry));
+      locked = value[0] && value[1];
+      n = entry.epoch - previous_epoch;
+
+      // LOSS RULES
+      if (locked && (value[31:16] != 0 || value[2]))
+        bench.fail($sformatf("dump of epoch %0d: locked with timer %0d and lost %0d", entry.epoch, value[31:16],
+                             value[2]));
+      if (!locked && 32'(value[31:16]) != ((previous[31:16] + n > 65535) ? 65535 : previous[31:16] + n))
+        bench.fail($sformatf("dump of epoch %0d, %0d ms after the last: timer %0d after %0d", entry.epoch, n,
+                             value[31:16], previous[31:16]));
+      if (!locked && value[2] != (previous[2] || value[31:16] >= loss_time))
+        bench.fail($sformatf("dump of epoch %0d: lost %0d with timer %0d against LOSS_TIME %0d", entry.epoch,
+                             value[2], value[31:16], loss_time));
+      if (value[2] && !value[3])
+        bench.fail($sformatf("dump of epoch %0d: lost without the sticky LOST bit", entry.epoch));
+      if (irq[lmk_reg_pkg::IRQ_LOCK_LSB] != value[3])
+        bench.fail($sformatf("dump of epoch %0d: interrupt bit LOCK %0d with sticky LOST %0d", entry.epoch,
+                             irq[lmk_reg_pkg::IRQ_LOCK_LSB], value[3]));
+      if (!value[1]) power_dropped = 1;
+      if (value[2] && lost_strobe == 0) begin
+        lost_strobe = env.fe.strobes;
+        if (value[1]) bench.fail($sformatf("dump of epoch %0d: loss declared with power lock set", entry.epoch));
+        $display("%s: loss declared on the dump of epoch %0d, %0.1f ms after the switch, C/N0 %0.1f dB-Hz", name,
+                 entry.epoch, real'(lost_strobe - off_strobe) / 40_000.0, real'(entry.cn0) / 256.0);
+      end
+      if (lost_strobe != 0) dumps_after++;
+      previous = value;
+      previous_epoch = entry.epoch;
+    end
+    if (lost_strobe == 0)
+      bench.fail($sformatf("no loss declared by %0d ms into the run, %0.1f ms after the switch", run_ms,
+                           real'(env.fe.strobes - off_strobe) / 40_000.0));
+    if (!power_dropped) bench.fail("power lock never dropped after the switch");
+    if (bench.model.loop.lock_lost_pulses != pulses + 1)
+      bench.fail($sformatf("the model pulses lock loss %0d times after the switch",
+                           bench.model.loop.lock_lost_pulses - pulses));
+    bench.finish(observed);
   endtask
 
   // HARDWARE COMMITS IN THE SHADOW WORDS

@@ -50,11 +50,11 @@ class lmk_target_tests;
     bench.setup(noise);
 
     // Profiles as tabled in the loop specification
-    pull_in = new(15.0, 2, 8.0, 2.0, 1);
+    pull_in = new(15.0, 2, 10.0, 4.0, 1);
     dynamic = new(30.0, 3, 2.0, 0.5, 5);
     pull_in.pll_k = '{762921, 942405, 0};
-    pull_in.fll_k = '{43198337, 273745};
-    pull_in.dll_k = 439805;
+    pull_in.fll_k = '{64949878, 0};
+    pull_in.dll_k = 879609;
     dynamic.pll_k = '{4658893, 11457992, 101799};
     dynamic.fll_k = '{10687488, 16888};
     dynamic.dll_k = 109951;
