@@ -525,7 +525,7 @@ Phase lock holds when PI > 4 PQ (averaged), that is cos 2 phi above 0.6, and pow
 The slot is locked when both hold.
 
 The loss timer clears while the slot is locked and otherwise adds n (saturating at 65535).
-When it reaches LOSS_TIME (not 0) and the lost flag is clear, the lost flag and the slot's sticky LOST bit are set and ``lock_lost_o`` pulses once.
+When it reaches LOSS_TIME (not 0) and the lost flag is clear, the lost flag and the slot's sticky LOST bit are set and ``lock_lost_o`` pulses once, in the cycle after the dump's state write-back.
 The lost flag clears when the slot is locked again. The slot keeps running throughout.
 The lock flags and the timer update on every accepted dump of kind DUMP without the invalid flag, except the one that initializes the slot.
 
@@ -597,7 +597,7 @@ Words 8 to 15 answer with an error. A read or write of words 0 to 7 never does, 
 Signed fields are sign-extended to 32 bits.
 The sticky LOST bit and the REFUSED count clear only by reset or by the host, and are set by hardware with priority over a clear in the same cycle.
 Each accepted request gets one response pulse two cycles after it is accepted. A write takes effect in the cycle of acceptance and its response carries zero data.
-Requests wait (``reg_req_ready_o`` low) while the state of a dump or a clone is read or written and during the clear after reset.
+Requests wait (``reg_req_ready_o`` low) while the state of a dump or a clone is read or written, while a dump waits in its last cycle for a commit response, and during the clear after reset.
 
 Timing
 ------
@@ -619,6 +619,7 @@ A model can use the two quantities below, which are exact.
      - 74
      - from the cycle of a dump's transfer to the first cycle in which its commit is offered, for a unit that is idle with no commit outstanding and no clone event held
 
+Every output port is driven by a register.
 Dumps are served back to back. With the queue never empty, ready high and every response within 72 cycles, the k-th dump after the first offers its commit LOOP_COMMIT_CYCLES + k LOOP_DUMP_CYCLES cycles after the first dump's transfer.
 A dump that commits and reaches its last cycle while the previous commit is still offered or waits for its response stays in its last cycle until the cycle after the response, and its time grows by those cycles.
 A dump that makes no commit (a software slot, a status, invalid or short dump, or a discarded dump) always takes LOOP_DUMP_CYCLES cycles.
