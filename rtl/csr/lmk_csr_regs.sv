@@ -223,7 +223,7 @@ module lmk_csr_regs
     endcase
   endfunction
 
-  function automatic rw_entry_t dfe_entry(input dfe_reg_e index);
+  function automatic rw_entry_t dfe_entry(input int unsigned index);
     case (index)
       DFE_DC_CTRL:
       return
@@ -304,64 +304,96 @@ module lmk_csr_regs
     return DFE_BASE + antenna * DFE_STRIDE + offset;
   endfunction
 
-  // BYTE LANES
-  reg_data_t lane_mask;
-  reg_data_t wdata_lanes;  // disabled lanes read as zero, for W1C and WO bits
+  // TABLE OF THE FILE
+  // Entries 0 to RW_COUNT - 1 are the global registers, then DFE_RW_COUNT per antenna.
+  localparam int unsigned FileCount = RW_COUNT + NUM_ANT * DFE_RW_COUNT;
+
+  typedef reg_addr_t [FileCount-1:0] addr_table_t;
+  typedef reg_data_t [FileCount-1:0] data_table_t;
+
+  function automatic rw_entry_t file_entry(input int unsigned index);
+    rw_entry_t   entry;
+    int unsigned offset;
+    offset = index - int'(RW_COUNT);
+    if (index < int'(RW_COUNT)) begin
+      entry = rw_entry(rw_reg_e'(index));
+    end else begin
+      entry = dfe_entry(offset % int'(DFE_RW_COUNT));
+      entry.addr = dfe_address(reg_addr_t'(offset / int'(DFE_RW_COUNT)), entry.addr);
+    end
+    return entry;
+  endfunction
+
+  function automatic addr_table_t addr_table();
+    for (int unsigned index = 0; index < FileCount; index++) begin
+      addr_table[index] = file_entry(index).addr;
+    end
+  endfunction
+
+  function automatic data_table_t mask_table();
+    for (int unsigned index = 0; index < FileCount; index++) begin
+      mask_table[index] = file_entry(index).mask;
+    end
+  endfunction
+
+  function automatic data_table_t reset_table();
+    for (int unsigned index = 0; index < FileCount; index++) begin
+      reset_table[index] = file_entry(index).reset;
+    end
+  endfunction
+
+  function automatic int unsigned dfe_index(input int unsigned antenna, input dfe_reg_e index);
+    return int'(RW_COUNT) + antenna * int'(DFE_RW_COUNT) + int'(index);
+  endfunction
+
+  // REGISTER FILE
+  reg_data_t                                   wdata_lanes;  // disabled lanes read as zero
+  logic      [FileCount-1:0]                   file_hit;
+  reg_data_t [FileCount-1:0]                   file_merged;
+  reg_data_t [FileCount-1:0]                   file_q;
+  reg_data_t                                   file_rdata;
+  reg_data_t [ RW_COUNT-1:0]                   rw_q;
+  reg_data_t [  NUM_ANT-1:0][DFE_RW_COUNT-1:0] dfe_q;
+  logic                                        write_refused;
+
+  lmk_csr_file #(
+      .COUNT (FileCount),
+      .ADDRS (addr_table()),
+      .MASKS (mask_table()),
+      .RESETS(reset_table())
+  ) u_file (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i),
+      .addr_i  (addr_i),
+      .wdata_i (wdata_i),
+      .wstrb_i (wstrb_i),
+      .refuse_i(write_refused),
+      .lanes_o (wdata_lanes),
+      .hit_o   (file_hit),
+      .merged_o(file_merged),
+      .rdata_o (file_rdata),
+      .q_o     (file_q)
+  );
+
+  assign rw_q = file_q[RW_COUNT-1:0];
 
   always_comb begin
-    for (int lane = 0; lane < REG_DATA_W / 8; lane++) begin
-      lane_mask[8*lane+:8] = {8{wstrb_i[lane]}};
-    end
-  end
-
-  assign wdata_lanes = wdata_i & lane_mask;
-
-  // GLOBAL RW REGISTERS
-  reg_data_t [RW_COUNT-1:0] rw_q;
-  reg_data_t [RW_COUNT-1:0] rw_merged;
-  logic      [RW_COUNT-1:0] rw_hit;
-  logic                     write_refused;
-
-  for (genvar index = 0; index < RW_COUNT; index++) begin : g_rw
-    localparam rw_entry_t Entry = rw_entry(rw_reg_e'(index));
-
-    assign rw_hit[index]    = addr_i == Entry.addr;
-    assign rw_merged[index] = ((rw_q[index] & ~lane_mask) | wdata_lanes) & Entry.mask;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rw_q[index] <= Entry.reset;
-      end else if (write_i && rw_hit[index] && !write_refused) begin
-        rw_q[index] <= rw_merged[index];
+    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+      for (int index = 0; index < DFE_RW_COUNT; index++) begin
+        dfe_q[antenna][index] = file_q[dfe_index(antenna, dfe_reg_e'(index))];
       end
     end
   end
 
-  // Minimum values are checked after the byte lanes are merged
-  assign write_refused = (rw_hit[RW_TIC_PERIOD] && rw_merged[RW_TIC_PERIOD] < TIC_PERIOD_MIN)
-                       || (rw_hit[RW_REC_SIZE] && rw_merged[RW_REC_SIZE] < REC_SIZE_MIN);
+  // Minimum values are checked after the byte lanes are merged, and no other register needs the
+  // merged contents
+  logic unused_merged;
 
-  // FRONT-END RW REGISTERS
-  reg_data_t [NUM_ANT-1:0][DFE_RW_COUNT-1:0] dfe_q;
-  logic      [NUM_ANT-1:0][DFE_RW_COUNT-1:0] dfe_hit;
-
-  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_dfe
-    for (genvar index = 0; index < DFE_RW_COUNT; index++) begin : g_reg
-      localparam rw_entry_t Entry = dfe_entry(dfe_reg_e'(index));
-      localparam reg_addr_t Address = dfe_address(reg_addr_t'(antenna), Entry.addr);
-
-      assign dfe_hit[antenna][index] = addr_i == Address;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          dfe_q[antenna][index] <= Entry.reset;
-        end else if (write_i && dfe_hit[antenna][index]) begin
-          dfe_q[antenna][index] <= ((dfe_q[antenna][index] & ~lane_mask) | wdata_lanes)
-                                   & Entry.mask;
-        end
-      end
-    end
-  end
+  assign unused_merged = ^file_merged;
+  assign write_refused =
+      (file_hit[RW_TIC_PERIOD] && file_merged[RW_TIC_PERIOD] < TIC_PERIOD_MIN)
+      || (file_hit[RW_REC_SIZE] && file_merged[RW_REC_SIZE] < REC_SIZE_MIN);
 
   // W1C AND COMMAND DECODE
   logic hit_irq_status;
@@ -449,18 +481,10 @@ module lmk_csr_regs
   // READ DATA AND RESPONSE
   logic rw_any_hit;
 
-  assign rw_any_hit = (|rw_hit) || (|dfe_hit);
+  assign rw_any_hit = |file_hit;
 
   always_comb begin
-    rdata_o = ro_data;
-    for (int index = 0; index < RW_COUNT; index++) begin
-      rdata_o |= rw_hit[index] ? rw_q[index] : '0;
-    end
-    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
-      for (int index = 0; index < DFE_RW_COUNT; index++) begin
-        rdata_o |= dfe_hit[antenna][index] ? dfe_q[antenna][index] : '0;
-      end
-    end
+    rdata_o = ro_data | file_rdata;
     if (hit_irq_status) begin
       rdata_o = REG_DATA_W'(irq_status);
     end
@@ -495,8 +519,8 @@ module lmk_csr_regs
     end else begin
       strobe_clear_q <= (write_i && hit_strobe_err)
                       ? wdata_lanes[STROBE_ERR_ANT_LSB+:STROBE_ERR_ANT_W] : '0;
-      tic_request_q <= write_i && rw_hit[RW_TIC_CTRL] && wdata_lanes[TIC_CTRL_REQUEST_LSB];
-      rec_restart_q <= write_i && rw_hit[RW_REC_CTRL] && wdata_lanes[REC_CTRL_RESTART_LSB];
+      tic_request_q <= write_i && file_hit[RW_TIC_CTRL] && wdata_lanes[TIC_CTRL_REQUEST_LSB];
+      rec_restart_q <= write_i && file_hit[RW_REC_CTRL] && wdata_lanes[REC_CTRL_RESTART_LSB];
       strobe_error_q <= strobe_error;
       if (read_i && addr_i == ADDR_SAMPLE_LO) begin
         sample_hi_q <= tbase_status_i.sample[TIME_W-1:REG_DATA_W];
@@ -595,8 +619,7 @@ module lmk_csr_regs
 
   // ASSERTIONS
   `LMK_ASSERT(a_one_access, !(write_i && read_i), clk_i, rst_ni)
-  `LMK_ASSERT(a_one_rw_hit, $onehot0({rw_hit, dfe_hit, hit_irq_status, hit_strobe_err}), clk_i,
-              rst_ni)
+  `LMK_ASSERT(a_one_rw_hit, $onehot0({file_hit, hit_irq_status, hit_strobe_err}), clk_i, rst_ni)
   `LMK_ASSERT(a_rw_not_ro, !(rw_any_hit && ro_hit), clk_i, rst_ni)
   `LMK_ASSERT(a_tic_period_min, rw_q[RW_TIC_PERIOD] >= TIC_PERIOD_MIN, clk_i, rst_ni)
   `LMK_ASSERT(a_rec_size_min, rw_q[RW_REC_SIZE] >= REC_SIZE_MIN, clk_i, rst_ni)

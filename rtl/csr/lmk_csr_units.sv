@@ -155,7 +155,7 @@ module lmk_csr_units
     return entry;
   endfunction
 
-  function automatic rw_entry_t loop_entry(input loop_reg_e index);
+  function automatic rw_entry_t loop_entry(input int unsigned index);
     rw_entry_t entry;
     unique case (index)
       LOOP_CTRL: begin
@@ -185,63 +185,96 @@ module lmk_csr_units
     return ACQ_RESULT_BASE + peak * ACQ_RESULT_STRIDE + offset;
   endfunction
 
-  // BYTE LANES
-  reg_data_t lane_mask;
-  reg_data_t wdata_lanes;  // disabled lanes read as zero, for WO bits
+  // TABLE OF THE FILE
+  // Entries 0 to RW_COUNT - 1 are the clone, bit synchronization, snapshot and search registers,
+  // then LOOP_RW_COUNT per profile.
+  localparam int unsigned FileCount = RW_COUNT + NUM_PROFILE * LOOP_RW_COUNT;
+
+  typedef reg_addr_t [FileCount-1:0] addr_table_t;
+  typedef reg_data_t [FileCount-1:0] data_table_t;
+
+  function automatic rw_entry_t file_entry(input int unsigned index);
+    rw_entry_t   entry;
+    int unsigned offset;
+    offset = index - int'(RW_COUNT);
+    if (index < int'(RW_COUNT)) begin
+      entry = rw_entry(rw_reg_e'(index));
+    end else begin
+      entry = loop_entry(offset % int'(LOOP_RW_COUNT));
+      entry.addr = loop_address(reg_addr_t'(offset / int'(LOOP_RW_COUNT)), entry.addr);
+    end
+    return entry;
+  endfunction
+
+  function automatic addr_table_t addr_table();
+    for (int unsigned index = 0; index < FileCount; index++) begin
+      addr_table[index] = file_entry(index).addr;
+    end
+  endfunction
+
+  function automatic data_table_t mask_table();
+    for (int unsigned index = 0; index < FileCount; index++) begin
+      mask_table[index] = file_entry(index).mask;
+    end
+  endfunction
+
+  function automatic data_table_t reset_table();
+    for (int unsigned index = 0; index < FileCount; index++) begin
+      reset_table[index] = file_entry(index).reset;
+    end
+  endfunction
+
+  function automatic int unsigned loop_index(input int unsigned profile, input loop_reg_e index);
+    return int'(RW_COUNT) + profile * int'(LOOP_RW_COUNT) + int'(index);
+  endfunction
+
+  // REGISTER FILE
+  reg_data_t                                      wdata_lanes;  // disabled lanes read as zero
+  logic      [  FileCount-1:0]                    file_hit;
+  reg_data_t [  FileCount-1:0]                    file_merged;
+  reg_data_t [  FileCount-1:0]                    file_q;
+  reg_data_t                                      file_rdata;
+  reg_data_t [   RW_COUNT-1:0]                    rw_q;
+  reg_data_t [NUM_PROFILE-1:0][LOOP_RW_COUNT-1:0] loop_q;
+  logic                                           write_refused;
+
+  lmk_csr_file #(
+      .COUNT (FileCount),
+      .ADDRS (addr_table()),
+      .MASKS (mask_table()),
+      .RESETS(reset_table())
+  ) u_file (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i),
+      .addr_i  (addr_i),
+      .wdata_i (wdata_i),
+      .wstrb_i (wstrb_i),
+      .refuse_i(write_refused),
+      .lanes_o (wdata_lanes),
+      .hit_o   (file_hit),
+      .merged_o(file_merged),
+      .rdata_o (file_rdata),
+      .q_o     (file_q)
+  );
+
+  assign rw_q = file_q[RW_COUNT-1:0];
 
   always_comb begin
-    for (int lane = 0; lane < REG_DATA_W / 8; lane++) begin
-      lane_mask[8*lane+:8] = {8{wstrb_i[lane]}};
-    end
-  end
-
-  assign wdata_lanes = wdata_i & lane_mask;
-
-  // RW REGISTERS
-  reg_data_t [RW_COUNT-1:0] rw_q;
-  reg_data_t [RW_COUNT-1:0] rw_merged;
-  logic      [RW_COUNT-1:0] rw_hit;
-  logic                     write_refused;
-
-  for (genvar index = 0; index < RW_COUNT; index++) begin : g_rw
-    localparam rw_entry_t Entry = rw_entry(rw_reg_e'(index));
-
-    assign rw_hit[index]    = addr_i == Entry.addr;
-    assign rw_merged[index] = ((rw_q[index] & ~lane_mask) | wdata_lanes) & Entry.mask;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rw_q[index] <= Entry.reset;
-      end else if (write_i && rw_hit[index] && !write_refused) begin
-        rw_q[index] <= rw_merged[index];
+    for (int profile = 0; profile < NUM_PROFILE; profile++) begin
+      for (int index = 0; index < LOOP_RW_COUNT; index++) begin
+        loop_q[profile][index] = file_q[loop_index(profile, loop_reg_e'(index))];
       end
     end
   end
 
-  // The length limit is checked after the byte lanes are merged
-  assign write_refused = rw_hit[RW_SNAP_LENGTH] && (rw_merged[RW_SNAP_LENGTH] > SNAP_LENGTH_MAX);
+  // The length limit is checked after the byte lanes are merged, and no other register needs the
+  // merged contents
+  logic unused_merged;
 
-  // LOOP PROFILES
-  reg_data_t [NUM_PROFILE-1:0][LOOP_RW_COUNT-1:0] loop_q;
-  logic      [NUM_PROFILE-1:0][LOOP_RW_COUNT-1:0] loop_hit;
-
-  for (genvar profile = 0; profile < NUM_PROFILE; profile++) begin : g_loop
-    for (genvar index = 0; index < LOOP_RW_COUNT; index++) begin : g_reg
-      localparam rw_entry_t Entry = loop_entry(loop_reg_e'(index));
-      localparam reg_addr_t Address = loop_address(reg_addr_t'(profile), Entry.addr);
-
-      assign loop_hit[profile][index] = addr_i == Address;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          loop_q[profile][index] <= Entry.reset;
-        end else if (write_i && loop_hit[profile][index]) begin
-          loop_q[profile][index] <= ((loop_q[profile][index] & ~lane_mask) | wdata_lanes)
-                                    & Entry.mask;
-        end
-      end
-    end
-  end
+  assign unused_merged = ^file_merged;
+  assign write_refused = file_hit[RW_SNAP_LENGTH]
+      && (file_merged[RW_SNAP_LENGTH] > SNAP_LENGTH_MAX);
 
   // COMMANDS
   logic hit_clone_ctrl;
@@ -318,21 +351,11 @@ module lmk_csr_units
   logic rw_any_hit;
   logic wo_hit;
 
-  assign rw_any_hit = (|rw_hit) || (|loop_hit);
+  assign rw_any_hit = |file_hit;
   assign wo_hit     = hit_clone_ctrl || hit_snap_ctrl || hit_acq_ctrl;
 
   // Commands read as 0
-  always_comb begin
-    rdata_o = ro_data;
-    for (int index = 0; index < RW_COUNT; index++) begin
-      rdata_o |= rw_hit[index] ? rw_q[index] : '0;
-    end
-    for (int profile = 0; profile < NUM_PROFILE; profile++) begin
-      for (int index = 0; index < LOOP_RW_COUNT; index++) begin
-        rdata_o |= loop_hit[profile][index] ? loop_q[profile][index] : '0;
-      end
-    end
-  end
+  assign rdata_o    = ro_data | file_rdata;
 
   always_comb begin
     if (write_i) begin
@@ -430,8 +453,8 @@ module lmk_csr_units
 
   // ASSERTIONS
   `LMK_ASSERT(a_one_access, !(write_i && read_i), clk_i, rst_ni)
-  `LMK_ASSERT(a_one_hit, $onehot0({rw_hit, loop_hit, hit_clone_ctrl, hit_snap_ctrl, hit_acq_ctrl,
-                                   ro_hit}), clk_i, rst_ni)
+  `LMK_ASSERT(a_one_hit, $onehot0({file_hit, hit_clone_ctrl, hit_snap_ctrl, hit_acq_ctrl, ro_hit}),
+              clk_i, rst_ni)
   `LMK_ASSERT(a_snap_length_max, rw_q[RW_SNAP_LENGTH] <= SNAP_LENGTH_MAX, clk_i, rst_ni)
   `LMK_ASSERT(a_start_pulse, !(clone_o.start && $past(clone_o.start)) && !(snap_cfg_o.start && $past
               (snap_cfg_o.start)) && !(acq_cfg_o.start && $past(acq_cfg_o.start)), clk_i, rst_ni)
