@@ -44,6 +44,7 @@ rtl/rec/lmk_rec_intake.sv
 rtl/rec/lmk_rec_writer.sv
 rtl/csr/lmk_csr.sv
 rtl/csr/lmk_csr_irq.sv
+rtl/csr/lmk_csr_file.sv
 rtl/csr/lmk_csr_regs.sv
 rtl/csr/lmk_csr_units.sv
 rtl/snap/lmk_snap_pkg.sv
