@@ -60,6 +60,10 @@ Ports
      - in
      - sched_time_t
      - round timing from the scheduler
+   * - round_ahead_i
+     - in
+     - round_ahead_t
+     - round timing of the next cycle, from the scheduler
    * - gps_bus_o, glo_bus_o
      - out
      - ring_bus_t
@@ -199,6 +203,11 @@ In every cycle in which time_i.running or time_i.round_start is set and time_i.c
 In every other cycle the whole bus is zero.
 In the round-start cycle the bus already shows pair 0 of the new block.
 The samples are read from the ring one cycle ahead, so the unit relies on time_i.cycle stepping by one (modulo 64) per cycle between round starts while time_i.running is set, and an assertion checks this.
+
+The buses leave flops with the cycles above.
+Each ring forms its bus one cycle ahead, from time_i, round_ahead_i and the unit's own GLONASS done pulse: a round starts in the next cycle when round_ahead_i.due is high, or round_ahead_i.open and glo_done_o are high together, and otherwise time_i steps by one cycle when round_ahead_i.step is high and holds when it is low.
+This holds for every DFE because all four complete their blocks in the same cycles as DFE 0.
+An assertion checks that time_i follows this forecast in every cycle.
 
 Within a round the ring writes at most two further GLONASS blocks, or one GPS block, even with the strobe high in every cycle, so a write never reaches the slot being replayed.
 An assertion checks this too.

@@ -17,6 +17,7 @@ glo_done_i             in     DFE 0 completed a GLONASS block (one-cycle pulse)
 gps_newest_i           in     newest complete GPS block, used by the arm check and status
 glo_newest_i           in     newest complete GLONASS block, used by the arm check and status
 time_o                 out    round timing to the DFEs and engines
+round_ahead_o          out    what the round timing does in the next cycle (see Round timing)
 load_o[12]             out    slot context to each engine (one-cycle pulse)
 store_i[12]            in     state words and lifecycle events from each engine
 slot_req_i             in     host slot request, valid held until ready
@@ -25,7 +26,7 @@ slot_rsp_o             out    one-cycle pulse when the request has taken effect
 slot_status_o[48]      out    lifecycle and sticky flags of every slot, from flops
 slot_clear_i           in     clears sticky flags of one slot (write one to clear)
 cfg_i                  in     scrubber enable and interval
-status_o               out    newest blocks, init_done and the four saturating counters
+status_o               out    newest blocks (one cycle after the inputs), init_done and the four saturating counters
 init_done_o            out    context memory initialized
 overrun_o              out    a GLONASS block was passed over (pulse)
 double_error_o         out    at least one slot was faulted by a double-bit error (pulse)
@@ -74,6 +75,20 @@ Waiting alone is no overrun, so rounds that a strobe burst has shifted against t
 Between rounds time_o rests at phase 3, cycle 63 with round_start low.
 Units must therefore act on a cycle value only when it follows the previous cycle of the round (or use round_start), because the resting value can last any number of cycles.
 We would rather carry an explicit active bit in sched_time_t.
+
+The rings drive their buses from registers, so they need the round timing one cycle ahead.
+round_ahead_o gives it from flops, for everything but the glo_done_i of the current cycle:
+
+=====  ===================================================================================
+Bit    High in a cycle when
+=====  ===================================================================================
+open   a glo_done_i in this cycle starts a round in the next (no round runs, or this is round cycle 255)
+due    a round starts in the next cycle whatever glo_done_i does (a waiting block and round cycle 255)
+step   a round runs and this is not round cycle 255, so without a start time_o steps by one cycle
+=====  ===================================================================================
+
+A round starts in the next cycle exactly when due is high, or open and glo_done_i are high together.
+Without a start, time_o steps by one cycle when step is high and holds otherwise.
 
 Context memory
 --------------
@@ -197,7 +212,9 @@ Host slot port
 --------------
 
 The port takes one request at a time.
-slot_req_ready_o is high while the port is free, init_done_o is high and no other requester has the turn (see "Hardware commits"), and the request is taken on the cycle where valid and ready are both high.
+slot_req_ready_o leaves a flop, and so do the commit readies.
+The sequencer grants one requester at a time: in a cycle in which it is free, will stay free and init_done_o is high, it grants the first waiting requester in the turn (see "Hardware commits"), and that requester's ready is high in the next cycle.
+Because the valid is held until ready, the request is taken in that cycle, so a request that meets a free port is taken in the cycle after its valid rises.
 The response is a one-cycle pulse at least four cycles later.
 Its latency varies with the bank schedule, and it carries error for a refused or invalid request.
 A slot number of 48 or more answers error with no effect.
@@ -236,7 +253,7 @@ Hardware commits
 The loops commit the rate channel and bit synchronization the mode channel of the slots they own.
 The two commit ports and the host slot port are served by the same request sequencer, one request at a time.
 When more than one waits, the sequencer takes them in turn (host, rate, mode, clone, then host again), and the order is not part of the specification.
-A port's ready is high while the sequencer is free and no requester ahead of it in the turn waits, so a commit is taken in the cycle where its valid and ready are both high, and ready may fall while a port waits.
+A port's ready is high for one cycle when the sequencer has granted it (see "Host slot port"), so a commit is taken at the earliest in the cycle after its valid rises, and in the cycle where its valid and ready are both high.
 A commit is refused when any of these holds in the cycle after the one in which it is taken:
 
 * the slot number is 48 or more,

@@ -64,7 +64,8 @@ Latch collection
 
 Engines present latches on ``latch_i`` with ``latch_ready_o`` as a valid and ready handshake.
 A latch is taken in the cycle where ``latch_i.valid`` and ``latch_ready_o`` are both high.
-``latch_ready_o`` is high whenever the output record register is empty or is being taken by the record unit in the same cycle.
+``latch_ready_o`` leaves a flop and is high in every cycle in which the output record register is empty, from the second cycle out of reset.
+The register takes a new record only while it is empty, so a record leaves it at most every second cycle, which is as fast as the record unit stores records.
 
 * A latch taken while ``tic_o.active`` is high and whose ``tic_number`` equals ``tic_o.number`` becomes a measurement record at once, and its slot bit is set in the latched mask.
 * Any other latch (for a closed TIC, or while no TIC is active) is dropped and increments the saturating 16-bit late-latch counter, which is carried in every TIC record.
@@ -121,10 +122,11 @@ Because the pin is asynchronous, the first sampling edge can be one cycle later 
 Pulses shorter than two cycles may be lost.
 
 Each input has a queue of four tags.
-A detected edge with a full queue is missed: the saturating 16-bit ``status_o.event_missed`` counter of the input increments and ``event_missed_o`` is asserted for one cycle.
-``event_missed_o`` gives one pulse per missed edge. When both inputs miss in the same cycle, the first pulse is asserted in that cycle and the second follows in a later cycle.
+A detected edge with a full queue is missed: the saturating 16-bit ``status_o.event_missed`` counter of the input increments and ``event_missed_o`` is asserted for one cycle, in the cycle after the detection cycle.
+``event_missed_o`` gives one pulse per missed edge. When both inputs miss in the same cycle, the second pulse follows in a later cycle.
 Missed edges that have not been pulsed yet are held in a 17-bit count that saturates, which can happen only with edges on both inputs at nearly every cycle.
-``event_o`` is asserted for one cycle when an edge is queued, on either input or both.
+``event_o`` is asserted for one cycle, in the cycle after an edge is queued, on either input or both.
+Both pulses leave flops, which is why they follow the detection cycle.
 Each queued tag becomes one event record, in order per input, and the two inputs take turns.
 
 Records
