@@ -57,17 +57,6 @@ module lmk_tbase
 
   assign cycle_time = strobe_i ? {count_q[TIME_W-2:0], 1'b0} : odd_time_q;
 
-  // Ready for sources one cycle after reset ends
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
   // TIC SOURCES
   // The periodic sum is formed in two halves, with the upper half chosen by the carry of the
   // lower. The period is below 2^32, so the upper half only ever adds that carry.
@@ -180,13 +169,18 @@ module lmk_tbase
 
   rec_t                             rec_q;
   logic                             rec_valid_q;
+  logic                             rec_valid_d;
+  logic                             free_q;  // output register empty, from the second cycle out of reset
   rec_t                             meas_record;
   rec_t                             tic_record;
   rec_t                             event_record;
 
-  assign out_free = !rec_valid_q || rec_ready_i;
-  assign latch_ready_o = ready_q && out_free;
-  assign latch_take = latch_i.valid && latch_ready_o;
+  // The output register takes a record only while it is empty, so no source waits on rec_ready_i
+  // in the same cycle. The record unit stores at most one record every two cycles, which an empty
+  // register still keeps up with.
+  assign out_free = free_q;
+  assign latch_ready_o = free_q;
+  assign latch_take = latch_i.valid && out_free;
   assign latch_match = active_q && (latch_i.tic_number == tic_number_q);
 
   // Round-robin pick among the event queues
@@ -210,8 +204,8 @@ module lmk_tbase
   end
 
   assign take_meas  = latch_take && latch_match;
-  assign take_tic   = ready_q && out_free && !take_meas && tic_record_q;
-  assign take_event = ready_q && out_free && !take_meas && !take_tic && event_any;
+  assign take_tic   = out_free && !take_meas && tic_record_q;
+  assign take_event = out_free && !take_meas && !take_tic && event_any;
 
   always_comb begin
     tag_ready = '0;
@@ -338,11 +332,15 @@ module lmk_tbase
   end
 
   // OUTPUT REGISTER
+  assign rec_valid_d = rec_valid_q ? !rec_ready_i : (take_meas || take_tic || take_event);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
-    end else if (out_free) begin
-      rec_valid_q <= take_meas || take_tic || take_event;
+      free_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_valid_d;
+      free_q <= !rec_valid_d;
     end
   end
 
@@ -387,6 +385,8 @@ module lmk_tbase
   logic [BACKLOG_W-1:0] miss_backlog_q;
   logic [BACKLOG_W-1:0] miss_sum;
   logic                 miss_pulse;
+  logic                 miss_pulse_q;
+  logic                 event_q;
 
   always_comb begin
     miss_sum = miss_backlog_q;
@@ -399,11 +399,16 @@ module lmk_tbase
 
   assign miss_pulse = miss_sum != '0;
 
+  // Both pulses leave a register, one cycle after the detection cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_backlog_q <= '0;
+      miss_pulse_q <= 1'b0;
+      event_q <= 1'b0;
     end else begin
       miss_backlog_q <= miss_pulse ? miss_sum - 1'b1 : '0;
+      miss_pulse_q <= miss_pulse;
+      event_q <= |detect;
     end
   end
 
@@ -447,8 +452,8 @@ module lmk_tbase
   assign tic_o = '{active: active_q, sample : tic_sample_q, number: tic_number_q};
   assign tic_closed_o = closed_pulse_q;
   assign tic_skipped_o = skipped_pulse_q;
-  assign event_o = |detect;
-  assign event_missed_o = miss_pulse;
+  assign event_o = event_q;
+  assign event_missed_o = miss_pulse_q;
 
   always_comb begin
     status_o = '0;
@@ -486,6 +491,7 @@ module lmk_tbase
   `LMK_COVER(c_both_sources, periodic_due && request_due, clk_i, rst_ni)
   `LMK_COVER(c_pps, pps_hit, clk_i, rst_ni)
   `LMK_COVER(c_double_miss, &missed, clk_i, rst_ni)
-  `LMK_ASSERT(a_miss_pulse, (|missed) |-> event_missed_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_miss_pulse, (|missed) |=> event_missed_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_free_empty, free_q == ($past(rst_ni) && !rec_valid_q), clk_i, rst_ni)
 
 endmodule
