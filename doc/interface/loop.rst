@@ -197,6 +197,9 @@ Per-slot state
    * - lock
      - 3
      - phase lock, power lock, lost
+   * - H
+     - 1
+     - pulled-in flag, the FLL has handed the carrier to the PLL
    * - timer
      - 16
      - loss timer, ms
@@ -291,10 +294,16 @@ FLL
   With a the angle of V(dot >>> 14, cross >>> 14), the FLL discriminator is DF = a' + 16 S2, in 2^-20 cycle per integration.
   It is the frequency error measured between the centres of the two integrations, and the carrier step between them is added back.
   Normally a' = a, which is two-quadrant and blind to a data or meander transition between the two dumps, but limited to a quarter cycle per integration (250 Hz at 1 ms).
-  The range is extended on a dump with n = 1 while the slot's phase-lock flag (as left by the previous dump) is clear: if dot >>> 14 is negative and a is 2^17 (an eighth cycle) or more in magnitude, a' is the four-quadrant angle, a - 2^19 for a > 0 and a + 2^19 otherwise.
+  The range is extended on a dump with n = 1 while the slot's pulled-in flag H is clear: if dot >>> 14 is negative and a is 2^17 (an eighth cycle) or more in magnitude, a' is the four-quadrant angle, a - 2^19 for a > 0 and a + 2^19 otherwise.
   This gives three eighths of a cycle per integration (375 Hz at 1 ms) in pull-in.
   A transition in a pair then reads half a cycle off when the error is above an eighth of a cycle, which the FLL averages, and it reads correctly below, where the loop locks.
-  Once the phase-lock flag is set the two-quadrant angle is used, so a transition never kicks a locked loop.
+
+FLL hand-off
+  On a dump with n = 1 the FLL terms (g1 and g2) are taken as 0 while H is set, so the PLL alone holds a slot that has locked at 1 ms.
+  H is set by a dump that leaves the slot locked (phase and power lock) when V was already 4, and it is cleared by the initializing dump and by every dump that leaves the lost flag set.
+  It is updated with the lock flags, and the dump that sets it already runs its FLL terms.
+  The FLL's noise at 1 ms and 35 dB-Hz (about 90 Hz rms per reading) would otherwise move the carrier by several hertz rms and slip the PLL, and the phase-lock flag alone flickers at that level, so the hand-off is held until the loss timer declares a loss.
+  At 5 ms and more the FLL always runs with its profile.
 
 DLL
   With mE and mL the magnitudes of V(EN.I << 2, EN.Q << 2) and V(LN.I << 2, LN.Q << 2), theta = angle of V(mE >>> 2, mL >>> 2) and y the y result of R(19898, 0, 2 theta - 2^18), the DLL discriminator is DD = -y.
@@ -317,11 +326,11 @@ With k1 to k3 the profile's PLL_K, f1 and f2 its FLL_K and kd its DLL_K, all uns
    * - t3
      - (k3 eU) >>> 16 if PLL_ORDER is 3, else 0
    * - g2
-     - (f2 DF) >>> 16 if FLL is set, else 0
+     - (f2 DF) >>> 16 if FLL is set and the hand-off (above) does not apply, else 0
    * - A
      - sat_50(A + t3 + g2)
    * - g1
-     - (f1 DF) >>> 16 if FLL is set, else 0
+     - (f1 DF) >>> 16 if FLL is set and the hand-off (above) does not apply, else 0
    * - F
      - sat_50(F + ((k2 eU) >>> 16) + g1 + n A), with the new A
    * - s
