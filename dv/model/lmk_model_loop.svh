@@ -42,6 +42,7 @@ typedef struct {
   bit        power_lock;
   bit        lost;
   bit        lost_sticky;
+  bit        pulled_in;            // H, the FLL has handed the carrier to the PLL
   int unsigned timer;
   int unsigned cn0;
   longint    dp;
@@ -246,12 +247,14 @@ class lmk_model_loop;
     end
   endfunction
 
-  function void update_lock(int s, lmk_loop_profile_t prof, int unsigned n);
+  // The pulled-in flag needs lock with the averages already at their steady weight
+  function void update_lock(int s, lmk_loop_profile_t prof, int unsigned n, int unsigned v_before);
     state[s].phase_lock = state[s].pi > 4 * state[s].pq;
     state[s].power_lock = state[s].cn0 >= prof.lock_threshold;
     if (state[s].phase_lock && state[s].power_lock) begin
       state[s].timer = 0;
       state[s].lost = 0;
+      if (v_before == 4) state[s].pulled_in = 1;
       return;
     end
     state[s].timer = (state[s].timer + n > 65535) ? 65535 : state[s].timer + n;
@@ -260,6 +263,7 @@ class lmk_model_loop;
       state[s].lost_sticky = 1;
       lock_lost_pulses++;
     end
+    if (state[s].lost) state[s].pulled_in = 0;
   endfunction
 
   // CODE RATE AND STEP
@@ -320,6 +324,7 @@ class lmk_model_loop;
     longint cross_product = 0;
     longint dot_product = 0;
     int unsigned n;
+    int unsigned v_before = state[s].v;
     int b = dump.band;
     lmk_loop_profile_t prof = profile[dump.profile];
 
@@ -430,6 +435,7 @@ class lmk_model_loop;
       state[s].phase_lock = 0;
       state[s].power_lock = 0;
       state[s].lost = 0;
+      state[s].pulled_in = 0;
       state[s].timer = 0;
       state[s].stage = LOOP_PRIME;
       state[s].w = 0;
@@ -454,11 +460,11 @@ class lmk_model_loop;
       eu = state[s].k * (longint'(1) <<< 19) + ep;
 
       // FLL DISCRIMINATOR
-      // Four quadrants in a 1 ms pull-in, while the previous dump left phase lock clear
+      // Four quadrants in a 1 ms pull-in, until the slot is pulled in
       begin
         longint angle;
         vector(dot_product >>> 14, cross_product >>> 14, angle, unused);
-        if (n == 1 && !state[s].phase_lock && (dot_product >>> 14) < 0 &&
+        if (n == 1 && !state[s].pulled_in && (dot_product >>> 14) < 0 &&
             magnitude_of(angle) >= (longint'(1) <<< 17))
           angle = (angle > 0) ? angle - (longint'(1) <<< 19) : angle + (longint'(1) <<< 19);
         df = angle + 16 * state[s].s2;
@@ -478,9 +484,11 @@ class lmk_model_loop;
           longint k3 = prof.pll_k[2];
           longint f1 = prof.fll_k[0];
           longint f2 = prof.fll_k[1];
+          // At 1 ms the PLL alone holds a pulled-in slot
+          bit fll = prof.ctrl[3] && !(n == 1 && state[s].pulled_in);
           t3 = (prof.ctrl[1:0] == 2'd3) ? (k3 * eu) >>> 16 : 0;
-          g2 = prof.ctrl[3] ? (f2 * df) >>> 16 : 0;
-          g1 = prof.ctrl[3] ? (f1 * df) >>> 16 : 0;
+          g2 = fll ? (f2 * df) >>> 16 : 0;
+          g1 = fll ? (f1 * df) >>> 16 : 0;
           p2 = (k2 * eu) >>> 16;
           step = sat((k1 * eu) >>> 28, 16);
         end
@@ -498,7 +506,7 @@ class lmk_model_loop;
       if (track) average_powers(s, x_i, x_q, x_t, x_c);
       else set_powers(s, x_i, x_q, x_t, x_c);
       update_cn0(s, n);
-      update_lock(s, prof, n);
+      update_lock(s, prof, n, v_before);
       state[s].dp = eu;
       state[s].df = df;
       state[s].dd = dd;

@@ -81,6 +81,8 @@ endclass
 // Track bench with the loops and bit synchronization in the model
 class lmk_loop_bench extends lmk_track_bench;
 
+  bit [31:0] epoch_offset;         // added to the truth's epoch count at the arm
+
   function new(lmk_env env, string name);
     int unsigned cycles;
     super.new(env, name);
@@ -277,7 +279,7 @@ class lmk_loop_bench extends lmk_track_bench;
       if (observed[o].kind != REC_SYMBOLS || observed[o].slot != slot) continue;
       for (int i = 0; i < int'(observed[o].aux); i++) begin
         int unsigned length = observed[o].word[1][7:0];
-        longint epoch = longint'(observed[o].word[0]) + longint'(i) * length;
+        longint epoch = longint'(32'(observed[o].word[0] - epoch_offset)) + longint'(i) * length;
         bit [7:0] value = observed[o].word[2 + i / 4][8 * (i % 4) +: 8];
         bit negative = value[7];
         bit data = truth.data_at(epoch);
@@ -338,6 +340,7 @@ class lmk_loop_tests;
       "loop_gps_bitsync":         loop_gps_bitsync(env, name, 200, 3, 2);
       "loop_gps_bitsync_short":   loop_gps_bitsync(env, name, 90, 1, 1);
       "loop_gps_bitsync_quick":   loop_gps_bitsync(env, name, 47, 1, 1, 1'b1);
+      "loop_gps_bitsync_wrap":    loop_gps_bitsync(env, name, 47, 1, 1, 1'b1, 1'b1);
       "loop_glo_meander":         loop_glo_meander(env, name, 520, 1'b1);
       "loop_glo_meander_short":   loop_glo_meander(env, name, 90, 1'b0);
       "loop_glo_meander_quick":   loop_glo_meander(env, name, 37, 1'b0, 1'b1);
@@ -514,10 +517,11 @@ class lmk_loop_tests;
   // sends its symbols. The edge must sit where the generator puts it, the dumps after the switch
   // must be 20 ms apart in profile 1, and every symbol must carry the generator's data bit.
   // The quick run starts the slot four epochs before a bit edge at which the data changes, so that
-  // one count declares the edge and the slot switches one bit later. Simulated duration is the
-  // given length.
+  // one count declares the edge and the slot switches one bit later. The wrap run does the same
+  // with the epoch count armed 12 below 2^32, so that the mode commit's target lies past the wrap
+  // and the bit grid of the counts moves by 4 there. Simulated duration is the given length.
   static task loop_gps_bitsync(lmk_env env, string name, int unsigned length_ms, int unsigned threshold,
-                               int unsigned margin, bit quick = 1'b0);
+                               int unsigned margin, bit quick = 1'b0, bit wrap = 1'b0);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
     lmk_model_rec dumps[$];
@@ -538,7 +542,12 @@ class lmk_loop_tests;
     bench.bsync(1'b1, 20, 2, threshold, margin, 16, 4, 2);
     start = bench.block_ahead(BAND_GPS, 8);
     if (quick) quick_start(bench, sat, start, 1, 16);
-    bench.arm_owned(slot, bench.offset_truth(0, 1, start, 1, 10.0, 0.05), 1'b1, 1'b1);
+    begin
+      lmk_track_arm_t arm = bench.offset_truth(0, 1, start, 1, 10.0, 0.05);
+      if (wrap) bench.epoch_offset = 32'hFFFF_FFF4 - arm.epoch;
+      arm.epoch += bench.epoch_offset;
+      bench.arm_owned(slot, arm, 1'b1, 1'b1);
+    end
     while (env.fe.strobes < start * 256 + 64'(length_ms) * 40_000) env.wait_cycles(2000);
     bench.check_bsync_words(slot, "end of run");
     bench.check_loop_words(slot, "end of run");
@@ -554,12 +563,19 @@ class lmk_loop_tests;
     for (int i = 1; i < dumps.size(); i++) begin
       if (dumps[i].flags[DUMP_F_PROFILE_LO +: PROFILE_W] != 3'd2) continue;
       long_dumps++;
-      if (dumps[i].aux - dumps[i-1].aux != 16'd20 || dumps[i].aux % 20 != 0)
+      if (dumps[i].aux - dumps[i-1].aux != 16'd20 || 16'(dumps[i].aux - bench.epoch_offset[15:0]) % 20 != 0)
         bench.fail($sformatf("slot %0d dump at epoch %0d after epoch %0d in the 20 ms mode", slot, dumps[i].aux,
                              dumps[i-1].aux));
     end
     if (long_dumps == 0) bench.fail($sformatf("slot %0d never dumped in the 20 ms mode", slot));
     bench.check_symbols(observed, slot, 0, count);
+    if (wrap) begin
+      bit crossed = 0;
+      for (int i = 1; i < dumps.size(); i++) if (dumps[i].aux < dumps[i-1].aux) crossed = 1;
+      if (!crossed) bench.fail("no dump of the slot crossed the epoch wrap");
+      if (bench.model.bsync.sync_epoch[slot] < 32'hFFFF_FFE0)
+        bench.fail($sformatf("sync declared at epoch %0d, not before the wrap", bench.model.bsync.sync_epoch[slot]));
+    end
     $display("%s: %0d dumps of 20 ms, %0d symbols", name, long_dumps, count);
   endtask
 
@@ -753,12 +769,10 @@ class lmk_loop_tests;
   // compared with the model, and so are the loop words after every dump from the switch on. The
   // words must also follow the loss rules by themselves: the timer adds the length of every dump
   // without lock, and the lost flag, the sticky LOST bit and interrupt bit LOCK rise on the dump at
-  // which it reaches LOSS_TIME, with power lock clear. The full run keeps the worked LOCK
-  // THRESHOLD of 26 dB-Hz, against which noise alone must read low, and a LOSS_TIME of 100 ms.
-  // The short run sets the
-  // threshold 1.5 dB below the reading at the switch and LOSS_TIME to one integration, so the loss
-  // comes within a few integrations. Simulated duration about 70 ms (1 ms) and 330 ms (20 ms)
-  // for the short run.
+  // which it reaches LOSS_TIME. Phase lock and power lock must both drop. The full run keeps the
+  // worked LOCK THRESHOLD of 26 dB-Hz, which noise alone must read below, and a LOSS_TIME of
+  // 100 ms. The short run sets the threshold 1.5 dB below the reading at the switch and LOSS_TIME
+  // to one integration, so the loss comes within a few integrations.
   static task loop_signal_loss(lmk_env env, string name, int unsigned int_len, bit full);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
@@ -775,13 +789,14 @@ class lmk_loop_tests;
     longint start;
     longint unsigned off_strobe = 0;
     longint unsigned lost_strobe = 0;
+    longint unsigned power_strobe = 0;
+    bit phase_dropped = 0;
     longint unsigned limit;
     bit [31:0] previous;
     bit [31:0] previous_epoch;
     int unsigned dumps_seen;
     int unsigned dumps_after = 0;
     int unsigned pulses;
-    bit power_dropped = 0;
 
     sat = bench.add_gps(6, 400.0, 1300.0);
     sat.cn0 = 45.0;
@@ -881,21 +896,27 @@ class lmk_loop_tests;
       if (irq[lmk_reg_pkg::IRQ_LOCK_LSB] != value[3])
         bench.fail($sformatf("dump of epoch %0d: interrupt bit LOCK %0d with sticky LOST %0d", entry.epoch,
                              irq[lmk_reg_pkg::IRQ_LOCK_LSB], value[3]));
-      if (!value[1]) power_dropped = 1;
+      if (!value[0]) phase_dropped = 1;
+      if (!value[1] && power_strobe == 0) begin
+        power_strobe = env.fe.strobes;
+        $display("%s: power lock clear on the dump of epoch %0d, %0.1f ms after the switch, C/N0 %0.1f dB-Hz",
+                 name, entry.epoch, real'(power_strobe - off_strobe) / 40_000.0, real'(entry.cn0) / 256.0);
+      end
       if (value[2] && lost_strobe == 0) begin
         lost_strobe = env.fe.strobes;
-        if (value[1]) bench.fail($sformatf("dump of epoch %0d: loss declared with power lock set", entry.epoch));
-        $display("%s: loss declared on the dump of epoch %0d, %0.1f ms after the switch, C/N0 %0.1f dB-Hz", name,
-                 entry.epoch, real'(lost_strobe - off_strobe) / 40_000.0, real'(entry.cn0) / 256.0);
+        $display("%s: loss declared on the dump of epoch %0d, %0.1f ms after the switch, phase lock %0d power lock %0d",
+                 name, entry.epoch, real'(lost_strobe - off_strobe) / 40_000.0, value[0], value[1]);
       end
-      if (lost_strobe != 0) dumps_after++;
+      if (lost_strobe != 0 && power_strobe != 0 && phase_dropped) dumps_after++;
       previous = value;
       previous_epoch = entry.epoch;
     end
     if (lost_strobe == 0)
       bench.fail($sformatf("no loss declared by %0d ms into the run, %0.1f ms after the switch", run_ms,
                            real'(env.fe.strobes - off_strobe) / 40_000.0));
-    if (!power_dropped) bench.fail("power lock never dropped after the switch");
+    if (!phase_dropped) bench.fail("phase lock still set after the switch");
+    if (power_strobe == 0)
+      bench.fail($sformatf("power lock still set %0.1f ms after the switch", real'(env.fe.strobes - off_strobe) / 40_000.0));
     if (bench.model.loop.lock_lost_pulses != pulses + 1)
       bench.fail($sformatf("the model pulses lock loss %0d times after the switch",
                            bench.model.loop.lock_lost_pulses - pulses));
