@@ -44,15 +44,11 @@ def need(found, section, key, path):
 
 
 def route_drc_count(path):
-    # The detailed route writes one entry per fault, each starting with its violation type.
-    text = read(path)
-    count = 0
-    for number, line in enumerate(text.splitlines(), 1):
-        if line.startswith("violation type:"):
-            count += 1
-        elif line.strip() and not line.startswith(("  ", "\t", "srcs:", "bbox")):
-            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-    return count
+    # The detailed route logs its fault count after every iteration, and the last one stands.
+    counts = re.findall(r"\[INFO DRT-0199\] +Number of violations = (\d+)\.", read(path))
+    if not counts:
+        raise ReportError(f"{path}: no fault count of the detailed route")
+    return int(counts[-1])
 
 
 def total_power(path):
@@ -69,11 +65,12 @@ def total_power(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="reports folder of the design")
+    parser.add_argument("logs", type=Path, help="logs folder of the design")
     parser.add_argument("--corners", default="slow fast")
     args = parser.parse_args()
 
     figures_path = args.reports / "6_figures.rpt"
-    drc_path = args.reports / "5_route_drc.rpt"
+    drc_path = args.logs / "5_2_route.log"
     try:
         found = sections(read(figures_path), figures_path)
         lines = []

@@ -16,6 +16,6 @@ export SDC_FILE = $(LMK_PNR_DIR)/lmk_top.sdc
 export PDN_TCL = $(LMK_PNR_DIR)/pdn.tcl
 
 # FLOORPLAN
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION = 55
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
