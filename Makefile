@@ -175,10 +175,10 @@ pnr-engine:
 pnr-report:
 ifneq ($(PNR_FLOW),flat)
 	@echo "engine (lmk_corr macro)"
-	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,lmk_corr)
+	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,lmk_corr) $(call PNR_DIR,logs,lmk_corr)
 	@echo "top ($(PNR_TOP))"
 endif
-	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,$(PNR_TOP))
+	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,$(PNR_TOP)) $(call PNR_DIR,logs,$(PNR_TOP))
 
 # GATE LEVEL
 # The routed netlist from unknown values with the PDK's cell and SRAM models: the engine in its own
@@ -198,7 +198,7 @@ gatelevel:
 	@mkdir -p $(GATE_BUILD)
 	@test -s $(call PNR_DIR,results,$(PNR_TOP))/6_final.v || { echo "gatelevel: no routed netlist, run make pnr"; exit 1; }
 ifneq ($(PNR_FLOW),flat)
-	sed 's/^module lmk_corr(/module lmk_corr_routed(/' $(PNR_ENGINE)/6_final.v > $(GATE_BUILD)/lmk_corr_routed.v
+	sed -E 's/^module lmk_corr ?\(/module lmk_corr_routed (/' $(PNR_ENGINE)/6_final.v > $(GATE_BUILD)/lmk_corr_routed.v
 	$(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/corr.f $(GATE_BUILD)/lmk_corr_routed.v $(GATE_MODELS) \
 	  --top tb --seed $(GATE_SEED) +seed=$(GATE_SEED) > $(GATE_BUILD)/unit_corr.log 2>&1
 	grep -q 'TEST PASSED' $(GATE_BUILD)/unit_corr.log
