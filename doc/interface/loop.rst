@@ -173,9 +173,9 @@ Per-slot state
    * - PI, PQ
      - 57
      - averaged powers of the prompt's I and Q
-   * - PT, PC
+   * - PD, PC
      - 57, 57 signed
-     - averaged prompt power and lag-one correlation of the prompt
+     - averaged half power of the prompt's change and lag-one correlation of the prompt
    * - PS
      - 5
      - prompt shift shP of the last dump
@@ -480,7 +480,7 @@ The dump that initializes a slot (stage EMPTY, a newer generation or the clone's
 * F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A.
 * C0 and R0 take the dump's code and carrier rates.
 * PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step (ep from V(PN.I << 2, PN.Q << 2) as in the PLL rule).
-* PI, PQ, PT and PC take this dump's values with V = 0 (x_C = 0, so CN0 = 0), the lock flags and the timer clear, and the stage becomes PRIME.
+* PI, PQ, PD and PC take this dump's values with V = 0 (x_C = x_D = 0, so CN0 = 0), the lock flags and the timer clear, and the stage becomes PRIME.
 * W = 0 and RC = 0 before the code rules are applied, so the code rate is c with t = 0.
 * The window shows eU = ep, DF = 0 and this dump's DD.
 * The commit carries F, the code rate and code step from c, and the step s.
@@ -497,19 +497,20 @@ After every accepted dump PP = PN, EP = ep, PS = shP, NL = n, and S2 takes S1 be
 Lock detectors and C/N0
 -----------------------
 
-The prompt powers are x_I = PN.I^2 << 2 shP and x_Q = PN.Q^2 << 2 shP, and the prompt's power is x_T = x_I + x_Q (57 bits).
+The prompt powers are x_I = PN.I^2 << 2 shP and x_Q = PN.Q^2 << 2 shP (57 bits).
 The lag-one correlation of the prompt is x_C = c << (shP + PS) (57 bits, signed), with dot from the FLL rule and PS the prompt shift of the slot's previous dump.
-Here c = dot, except that c = |dot| when n is 5 or more, or when the slot's averages before this dump give 3 PC > 2 PT (C/N0 T above 2).
-On the initializing dump x_C = 0.
-On any other dump whose n differs from NL, x_C = PC, which holds the average, because the prompt grows with the length.
-The unnormalized prompt stays below 2^26 in magnitude, so every x stays below 2^53 in magnitude.
+Here c = s dot with s = 1, except that s is the sign of dot (so c = |dot|) when n is 5 or more, or when the slot's averages before this dump give PC > 2 PD (C/N0 T above 2).
+The prompt's change is DI = (PN.I << shP) - s (PP.I << PS) and DQ = (PN.Q << shP) - s (PP.Q << PS), and x_D = (DI^2 + DQ^2) >> 1 (57 bits).
+On the initializing dump x_C = x_D = 0.
+On any other dump whose n differs from NL, x_C = PC and x_D = PD, which hold the averages, because the prompt grows with the length.
+The unnormalized prompt stays below 2^26 in magnitude, so every x stays below 2^54 in magnitude.
 
-The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q, PT = x_T, PC = x_C and V = 0.
+The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q, PC = x_C, PD = x_D and V = 0.
 A TRACK dump averages each of the four as P = P + ((x - P) >>> V) and then sets V = min(V + 1, 4).
 The first TRACK dump, the first with the carrier step applied, therefore replaces all four, and the weight halves per dump down to the steady 1/16.
-With N = PT - PC, C/N0 is zero if PC <= 0 or N <= 0, and otherwise
+C/N0 is zero if PC <= 0 or PD = 0, and otherwise
 
-L = LOG(PC) - LOG(N) + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
+L = LOG(PC) - LOG(PD) + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
 
 LOG(x) = 256 p + m for x >= 1, with p the index of the leading one of x and m the eight bits below it (filled with zeros below bit 0).
 LT(n) = round(256 log2(1000 / n)) for the actual length n from 1 to 20 (a length outside that range takes LT(1)):
@@ -517,14 +518,15 @@ LT(n) = round(256 log2(1000 / n)) for the actual length n from 1 to 20 (a length
 2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666, 1633, 1604, 1577, 1551, 1527, 1505, 1484, 1464, 1445.
 
 This is a narrowband-wideband power ratio over a span of two dumps.
-For a prompt of amplitude A with noise of variance sigma^2 in each component, PT tends to A^2 + 2 sigma^2, and PC to A^2 because the noise of two dumps is independent.
-Then PC / N = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
+For a prompt of amplitude A with noise of variance sigma^2 in each component, PC tends to A^2 because the noise of two dumps is independent, and PD to 2 sigma^2, because the signal cancels in the change.
+Then PC / PD = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
+The noise is taken from the change rather than from the power less the correlation, because the signal's share of each power then cancels dump by dump, and an average of 16 dumps cannot remove it at high C/N0 T.
 Noise alone gives the signed correlation a mean of zero, so the reading stays far below every threshold, and at 25 dB-Hz and 1 ms (C/N0 T = 0.32) the estimate has no bias.
-The signed correlation loses the pairs across a data or meander transition: with a fraction p of such pairs, PC falls to (1 - 2 p) A^2 and N rises by 2 p A^2.
-Above C/N0 T = 2 the sign of a single pair is clear, so the magnitude is taken there, and it is always taken at 5 ms and more, where the integrations are bit-aligned and up to half of the pairs cross a transition.
-Noise alone gives |dot| a mean of sigma^2, which reads 1 / T (23 dB-Hz at 5 ms, 17 dB-Hz at 20 ms).
-The correlation does not depend on the phase error itself, only on its change from one dump to the next, which is small for a loop's error.
-A change of delta rad rms from dump to dump takes about delta^2 A^2 from PC into N and caps C/N0 T near 1 / delta^2, so an independent phase error of 0.2 rad rms in every dump would cap the reading 14 dB above 1 / T.
+The signed correlation loses the pairs across a data or meander transition: with a fraction p of such pairs, PC falls to (1 - 2 p) A^2 and PD rises by 2 p A^2.
+Above C/N0 T = 2 the sign of a single pair is clear, so the sign is taken from the pair there, and it is always taken at 5 ms and more, where the integrations are bit-aligned and up to half of the pairs cross a transition.
+Noise alone then gives PC = sigma^2 and PD = sigma^2, which reads 1 / T (23 dB-Hz at 5 ms, 17 dB-Hz at 20 ms).
+The estimate does not depend on the phase error itself, only on its change from one dump to the next, which is small for a loop's error.
+A change of delta rad rms from dump to dump moves about delta^2 A^2 / 2 from PC into PD and caps C/N0 T near 2 / delta^2, so an independent phase error of 0.2 rad rms in every dump would cap the reading 17 dB above 1 / T.
 
 The estimate follows the truth within 2 dB from 25 to 50 dB-Hz at 1, 5, 10 and 20 ms (mean of the readings from the 41st dump on).
 The noise test of ``make test-one TEST=unit_loop`` feeds 400 dumps of known C/N0, with a phase error of 0.2 rad rms that varies as a sine over 200 dumps, at 1, 5, 10 and 20 ms and 25, 30, 35, 40, 45 and 50 dB-Hz, and requires that mean to lie within 2 dB of the truth.
