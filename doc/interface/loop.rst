@@ -300,7 +300,7 @@ FLL
 
 FLL hand-off
   On a dump with n = 1 the FLL terms (g1 and g2) are taken as 0 while H is set, so the PLL alone holds a slot that has locked at 1 ms.
-  H is set by a dump that leaves the slot locked (phase and power lock) when V was already 4, and it is cleared by the initializing dump and by every dump that leaves the lost flag set.
+  H is set by a dump that leaves the slot locked (phase and power lock) when the slot's previous dump had left it locked and V was already 4, and it is cleared by the initializing dump and by every dump that leaves the lost flag set.
   It is updated with the lock flags, and the dump that sets it already runs its FLL terms.
   The FLL's noise at 1 ms and 35 dB-Hz (about 90 Hz rms per reading) would otherwise move the carrier by several hertz rms and slip the PLL, and the phase-lock flag alone flickers at that level, so the hand-off is held until the loss timer declares a loss.
   At 5 ms and more the FLL always runs with its profile.
