@@ -30,7 +30,7 @@ typedef struct {
   longint    s2;
   longint    pi;
   longint    pq;
-  longint    pt;
+  longint    pd;                   // half power of the prompt's change
   longint    pc;                   // 57 bits signed
   int unsigned ps;                 // prompt shift of the last dump
   int unsigned nl;
@@ -220,41 +220,41 @@ class lmk_model_loop;
   endfunction
 
   // POWERS AND LOCK
-  function void set_powers(int s, longint x_i, longint x_q, longint x_t, longint x_c);
+  function void set_powers(int s, longint x_i, longint x_q, longint x_c, longint x_d);
     state[s].pi = x_i;
     state[s].pq = x_q;
-    state[s].pt = x_t;
     state[s].pc = x_c;
+    state[s].pd = x_d;
     state[s].v = 0;
   endfunction
 
-  function void average_powers(int s, longint x_i, longint x_q, longint x_t, longint x_c);
+  function void average_powers(int s, longint x_i, longint x_q, longint x_c, longint x_d);
     state[s].pi = state[s].pi + ((x_i - state[s].pi) >>> state[s].v);
     state[s].pq = state[s].pq + ((x_q - state[s].pq) >>> state[s].v);
-    state[s].pt = state[s].pt + ((x_t - state[s].pt) >>> state[s].v);
     state[s].pc = state[s].pc + ((x_c - state[s].pc) >>> state[s].v);
+    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> state[s].v);
     state[s].v = (state[s].v < 4) ? state[s].v + 1 : 4;
   endfunction
 
-  // Lag-one correlation against the wideband power
+  // Lag-one correlation against the power of the prompt's change
   function void update_cn0(int s, int unsigned n);
-    longint noise = state[s].pt - state[s].pc;
-    if (state[s].pc <= 0 || noise <= 0) state[s].cn0 = 0;
+    if (state[s].pc <= 0 || state[s].pd == 0) state[s].cn0 = 0;
     else begin
-      longint l = log_domain(state[s].pc) - log_domain(noise) + length_term(n);
+      longint l = log_domain(state[s].pc) - log_domain(state[s].pd) + length_term(n);
       longint c = (3083 * l) >>> 10;
       state[s].cn0 = (c < 0) ? 0 : (c > 65535) ? 65535 : int'(c);
     end
   endfunction
 
-  // The pulled-in flag needs lock with the averages already at their steady weight
+  // The pulled-in flag needs two locked dumps in a row, the averages already at their steady weight
   function void update_lock(int s, lmk_loop_profile_t prof, int unsigned n, int unsigned v_before);
+    bit locked_before = state[s].phase_lock && state[s].power_lock;
     state[s].phase_lock = state[s].pi > 4 * state[s].pq;
     state[s].power_lock = state[s].cn0 >= prof.lock_threshold;
     if (state[s].phase_lock && state[s].power_lock) begin
       state[s].timer = 0;
       state[s].lost = 0;
-      if (v_before == 4) state[s].pulled_in = 1;
+      if (locked_before && v_before == 4) state[s].pulled_in = 1;
       return;
     end
     state[s].timer = (state[s].timer + n > 65535) ? 65535 : state[s].timer + n;
@@ -319,8 +319,8 @@ class lmk_model_loop;
     bit [31:0] code = 0;
     longint x_i;
     longint x_q;
-    longint x_t;
     longint x_c;
+    longint x_d;
     longint cross_product = 0;
     longint dot_product = 0;
     int unsigned n;
@@ -389,23 +389,31 @@ class lmk_model_loop;
     en = '{value[0] >>> she, value[1] >>> she, value[4] >>> she, value[5] >>> she};
     x_i = (pn_i * pn_i) <<< (2 * shp);
     x_q = (pn_q * pn_q) <<< (2 * shp);
-    x_t = x_i + x_q;
 
     // PLL DISCRIMINATOR
     vector(pn_i <<< 2, pn_q <<< 2, ep, unused);
 
-    // LAG-ONE CORRELATION
-    // The magnitude is taken at 5 ms and more, and above C/N0 T = 2 by the averages so far
+    // LAG-ONE CORRELATION AND CHANGE
+    // The pair's sign is taken at 5 ms and more, and above C/N0 T = 2 by the averages so far
     if (!init) begin
       cross_product = state[s].pp_i * pn_q - state[s].pp_q * pn_i;
       dot_product = state[s].pp_i * pn_i + state[s].pp_q * pn_q;
     end
-    if (init) x_c = 0;
-    else if (n != state[s].nl) x_c = state[s].pc;
-    else begin
-      longint c = dot_product;
-      if (n >= 5 || 3 * state[s].pc > 2 * state[s].pt) c = magnitude_of(dot_product);
-      x_c = c <<< (shp + state[s].ps);
+    if (init) begin
+      x_c = 0;
+      x_d = 0;
+    end else if (n != state[s].nl) begin
+      x_c = state[s].pc;
+      x_d = state[s].pd;
+    end else begin
+      longint sign = 1;
+      longint change_i;
+      longint change_q;
+      if ((n >= 5 || state[s].pc > 2 * state[s].pd) && dot_product < 0) sign = -1;
+      x_c = (sign * dot_product) <<< (shp + state[s].ps);
+      change_i = (pn_i <<< shp) - sign * (state[s].pp_i <<< state[s].ps);
+      change_q = (pn_q <<< shp) - sign * (state[s].pp_q <<< state[s].ps);
+      x_d = (change_i * change_i + change_q * change_q) >> 1;
     end
 
     // DLL DISCRIMINATOR
@@ -430,7 +438,7 @@ class lmk_model_loop;
       state[s].c0 = dump.code_rate;
       state[s].r0 = longint'($signed(dump.carr_rate));
       state[s].k = 0;
-      set_powers(s, x_i, x_q, x_t, x_c);
+      set_powers(s, x_i, x_q, x_c, x_d);
       update_cn0(s, n);
       state[s].phase_lock = 0;
       state[s].power_lock = 0;
@@ -503,8 +511,8 @@ class lmk_model_loop;
       end
 
       // LOCK AND C/N0
-      if (track) average_powers(s, x_i, x_q, x_t, x_c);
-      else set_powers(s, x_i, x_q, x_t, x_c);
+      if (track) average_powers(s, x_i, x_q, x_c, x_d);
+      else set_powers(s, x_i, x_q, x_c, x_d);
       update_cn0(s, n);
       update_lock(s, prof, n, v_before);
       state[s].dp = eu;
