@@ -115,6 +115,7 @@ def main():
                         help="run the unit and top-level tests in the simulator instead of Verilator")
     args = parser.parse_args()
 
+    started = time.time()
     os.makedirs(BUILD, exist_ok=True)
     if args.coverage:
         os.makedirs(COVERAGE, exist_ok=True)
@@ -136,6 +137,7 @@ def main():
 
     def one(entry):
         name, seed, timeout = entry
+        began = time.time()
         log = os.path.join(BUILD, f"{name}_{seed}.log")
         ok = False
         cover = []
@@ -206,11 +208,12 @@ def main():
         else:
             with open(log, "w") as out:
                 out.write(f"unknown test kind {name}\n")
-        return name, ok, log
+        return name, ok, log, time.time() - began
 
     results = []
+    build_seconds = time.time() - started
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for name, ok, log in pool.map(one, entries):
+        for name, ok, log, seconds in pool.map(one, entries):
             results.append((name, ok, log))
             if ok:
                 status = "PASS"
@@ -219,7 +222,7 @@ def main():
             else:
                 status = "FAIL"
             reason = f"  ({known[name]})" if status == "KNOWN" else ""
-            print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}", flush=True)
+            print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}  ({seconds:.0f} s)", flush=True)
 
     passed = sum(1 for _, ok, _ in results if ok)
     known_failed = sum(1 for name, ok, _ in results if not ok and name in known)
@@ -227,6 +230,7 @@ def main():
     if known_failed:
         print(f"{known_failed} listed known issues failed as expected")
     print(f"{passed} passed, {failed} failed")
+    print(f"builds {build_seconds:.0f} s, whole run {time.time() - started:.0f} s with {args.jobs} tests at once")
     return 1 if failed else 0
 
 
