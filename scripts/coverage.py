@@ -8,6 +8,7 @@ import sys
 from collections import defaultdict
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 RTL_TESTS = ("unit_", "sys_", "track_", "loop_", "acq_", "target_")
@@ -57,6 +58,28 @@ def read_exclusions(path):
             last = int(match.group(2) or first)
             exclusions[fields[0]].append((first, last, number))
     return exclusions
+
+
+def read_cover_waivers(path):
+    waivers = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3 or not fields[2].strip():
+                fail(f"{path}:{number}: expected '<file> <cover point> <reason>'")
+            if not os.path.isfile(os.path.join(ROOT, fields[0])):
+                fail(f"{path}:{number}: no file {fields[0]}")
+            if not re.search(rf"LMK_COVER\(\s*{re.escape(fields[1])}\b", open(os.path.join(ROOT, fields[0])).read()):
+                fail(f"{path}:{number}: no cover point {fields[1]} in {fields[0]}")
+            waivers[(fields[0], fields[1])] = fields[2].strip()
+    return waivers
+
+
+def unit_of(name):
+    parts = name.split("/")
+    return parts[1] if len(parts) > 2 else name
 
 
 def read_points(path):
@@ -134,17 +157,21 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.txt"))
     parser.add_argument("--design", default=os.path.join(ROOT, "rtl", "lmk_top.f"))
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
-    parser.add_argument("--data", default=os.path.join(ROOT, "build", "test", "coverage"),
+    parser.add_argument("--cover-waivers", default=os.path.join(ROOT, "dv", "coverage", "cover_points.txt"),
+                        help="cover points that no test reaches, each with its reason")
+    parser.add_argument("--data", default=os.path.join(BUILD, "coverage"),
                         help="folder of <test>_<seed>.dat files")
-    parser.add_argument("--out", default=os.path.join(ROOT, "build", "cov"))
+    parser.add_argument("--out", default=os.path.join(BUILD, "cov"))
     parser.add_argument("--no-run", action="store_true", help="use the coverage files already in --data")
     parser.add_argument("--sim-run", default="", help="simulator command for the tests that run there")
+    parser.add_argument("--sim-random-start", default="", help="simulator options for a random start state")
     args = parser.parse_args()
 
     entries = [entry for entry in read_list(args.list) if entry[0].startswith(RTL_TESTS)]
     skipped = sorted({name for name, _ in read_list(args.list) if not name.startswith(RTL_TESTS)})
     expected = [os.path.join(args.data, f"{name}_{seed}.dat") for name, seed in entries]
     exclusions = read_exclusions(args.exclusions)
+    cover_waivers = read_cover_waivers(args.cover_waivers)
     design = read_design(args.design)
     os.makedirs(args.out, exist_ok=True)
     checks = []
@@ -155,7 +182,8 @@ def main():
             if os.path.exists(path):
                 os.remove(path)
         code = subprocess.call([sys.executable, os.path.join(ROOT, "scripts", "run_tests.py"), "--coverage",
-                                "--sim-run", args.sim_run],
+                                "--list", args.list, "--sim-run", args.sim_run,
+                                "--sim-random-start", args.sim_random_start],
                                cwd=ROOT)
         checks.append(("test list passed", code == 0, f"runner exit {code}"))
 
@@ -163,8 +191,9 @@ def main():
     if missing:
         for path in missing:
             print(f"missing coverage file {os.path.relpath(path, ROOT)}")
-        for label in ("exclusions valid", f"line coverage >= {LINE_TARGET:.0f}%",
-                      f"branch coverage >= {BRANCH_TARGET:.0f}%", "every cover point hit"):
+        for label in ("exclusions valid", f"line coverage >= {LINE_TARGET:.0f}% in every unit",
+                      f"branch coverage >= {BRANCH_TARGET:.0f}% in every unit",
+                      "every cover point hit or listed"):
             checks.append((label, False, f"{len(missing)} coverage files missing"))
         return finish(checks)
     for path in expected:
@@ -179,6 +208,7 @@ def main():
 
     # PER-FILE FIGURES
     totals = [0, 0, 0, 0]
+    units = defaultdict(lambda: [0, 0, 0, 0])
     wrong = []
     stale = []
     report = []
@@ -200,6 +230,7 @@ def main():
         counts = [sum(1 for c in lines.values() if c), len(lines),
                   sum(1 for c in branches.values() if c), len(branches)]
         totals = [a + b for a, b in zip(totals, counts)]
+        units[unit_of(name)] = [a + b for a, b in zip(units[unit_of(name)], counts)]
         print(f"{name:44} {counts[0]:5}/{counts[1]:<5}{percent(*counts[:2]):3.0f}% "
               f"{counts[2]:5}/{counts[3]:<5}{percent(*counts[2:]):3.0f}% {skipped_points:8}")
         report.append(f"{name} lines {ranges_of(line for line, c in lines.items() if not c)}")
@@ -211,14 +242,34 @@ def main():
     with open(os.path.join(args.out, "uncovered.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
 
+    # PER-UNIT FIGURES
+    print()
+    print(f"{'unit':44} {'lines':>13} {'branches':>13}")
+    low_lines = []
+    low_branches = []
+    for unit in sorted(units):
+        counts = units[unit]
+        print(f"{unit:44} {counts[0]:5}/{counts[1]:<5}{percent(*counts[:2]):5.1f}% "
+              f"{counts[2]:5}/{counts[3]:<5}{percent(*counts[2:]):5.1f}%")
+        if percent(*counts[:2]) < LINE_TARGET:
+            low_lines.append(f"{unit} {percent(*counts[:2]):.1f}%")
+        if percent(*counts[2:]) < BRANCH_TARGET:
+            low_branches.append(f"{unit} {percent(*counts[2:]):.1f}%")
+
     # COVER POINTS
     for name in design:
         for label in re.findall(r"LMK_COVER\(\s*(\w+)", open(os.path.join(ROOT, name)).read()):
             covers.setdefault((name, label), 0)
     missed = sorted(key for key, count in covers.items() if not count)
     for name, label in missed:
-        print(f"cover point not hit: {name} {label}")
-    print(f"cover points hit: {len(covers) - len(missed)} of {len(covers)}")
+        listed = cover_waivers.get((name, label))
+        print(f"cover point not hit: {name} {label}" + (f" (listed: {listed})" if listed else " (not listed)"))
+    unlisted = [key for key in missed if key not in cover_waivers]
+    hit_listed = sorted(key for key in cover_waivers if covers.get(key, 0))
+    for name, label in hit_listed:
+        print(f"cover point listed as not reached but hit: {name} {label}")
+    print(f"cover points hit: {len(covers) - len(missed)} of {len(covers)}, "
+          f"{len(missed) - len(unlisted)} not hit and listed with a reason")
     if skipped:
         print(f"not RTL tests, no coverage: {' '.join(skipped)}")
 
@@ -231,11 +282,13 @@ def main():
         print(f"exclusion on line {number} covers no point of {name}")
     checks.append(("exclusions valid", not wrong and not stale,
                    f"{len(set(wrong))} excluded lines reached, {len(stale)} exclusions cover nothing"))
-    checks.append((f"line coverage >= {LINE_TARGET:.0f}%", line_total >= LINE_TARGET and not unmeasured,
-                   f"{line_total:.1f}%{note}"))
-    checks.append((f"branch coverage >= {BRANCH_TARGET:.0f}%", branch_total >= BRANCH_TARGET and not unmeasured,
-                   f"{branch_total:.1f}%{note}"))
-    checks.append(("every cover point hit", covers and not missed, f"{len(missed)} of {len(covers)} not hit"))
+    checks.append((f"line coverage >= {LINE_TARGET:.0f}% in every unit", not low_lines and not unmeasured,
+                   f"total {line_total:.1f}%{note}" + (", under: " + ", ".join(low_lines) if low_lines else "")))
+    checks.append((f"branch coverage >= {BRANCH_TARGET:.0f}% in every unit", not low_branches and not unmeasured,
+                   f"total {branch_total:.1f}%{note}" + (", under: " + ", ".join(low_branches) if low_branches else "")))
+    checks.append(("every cover point hit or listed", bool(covers) and not unlisted and not hit_listed,
+                   f"{len(missed)} of {len(covers)} not hit, {len(unlisted)} of them not listed, "
+                   f"{len(hit_listed)} listed points hit"))
     return finish(checks)
 
 
