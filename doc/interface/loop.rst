@@ -294,9 +294,10 @@ FLL
   With a the angle of V(dot >>> 14, cross >>> 14), the FLL discriminator is DF = a' + 16 S2, in 2^-20 cycle per integration.
   It is the frequency error measured between the centres of the two integrations, and the carrier step between them is added back.
   Normally a' = a, which is two-quadrant and blind to a data or meander transition between the two dumps, but limited to a quarter cycle per integration (250 Hz at 1 ms).
-  The range is extended on a dump with n = 1 while the slot's pulled-in flag H is clear: if dot >>> 14 is negative and a is 2^17 (an eighth cycle) or more in magnitude, a' is the four-quadrant angle, a - 2^19 for a > 0 and a + 2^19 otherwise.
+  The range is extended on a dump with n = 1 while the slot's pulled-in flag H is clear: if dot >>> 14 is negative and both a and the slot's previous DF are 2^17 (an eighth cycle) or more in magnitude, a' is the four-quadrant angle, a - 2^19 for a > 0 and a + 2^19 otherwise.
   This gives three eighths of a cycle per integration (375 Hz at 1 ms) in pull-in.
   A transition in a pair then reads half a cycle off when the error is above an eighth of a cycle, which the FLL averages, and it reads correctly below, where the loop locks.
+  Near lock a single noisy reading beyond an eighth of a cycle is common at 35 dB-Hz, and two in a row are rare, so the previous DF keeps transitions from kicking a loop that is about to lock.
 
 FLL hand-off
   On a dump with n = 1 the FLL terms (g1 and g2) are taken as 0 while H is set, so the PLL alone holds a slot that has locked at 1 ms.
