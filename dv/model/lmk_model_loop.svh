@@ -468,12 +468,12 @@ class lmk_model_loop;
       eu = state[s].k * (longint'(1) <<< 19) + ep;
 
       // FLL DISCRIMINATOR
-      // Four quadrants in a 1 ms pull-in, until the slot is pulled in
+      // Four quadrants in a 1 ms pull-in, until the slot is pulled in, on the second wide reading in a row
       begin
         longint angle;
         vector(dot_product >>> 14, cross_product >>> 14, angle, unused);
         if (n == 1 && !state[s].pulled_in && (dot_product >>> 14) < 0 &&
-            magnitude_of(angle) >= (longint'(1) <<< 17))
+            magnitude_of(angle) >= (longint'(1) <<< 17) && magnitude_of(state[s].df) >= (longint'(1) <<< 17))
           angle = (angle > 0) ? angle - (longint'(1) <<< 19) : angle + (longint'(1) <<< 19);
         df = angle + 16 * state[s].s2;
       end

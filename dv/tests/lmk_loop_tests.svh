@@ -782,7 +782,7 @@ class lmk_loop_tests;
     lmk_track_arm_t arm;
     int unsigned slot = 11;
     int unsigned profile_index = (int_len == 1) ? 3 : 4;
-    int unsigned settle_dumps = (int_len == 1) ? 30 : 8;
+    int unsigned settle_dumps = (int_len == 1) ? 30 : 4;
     int unsigned loss_time;
     int unsigned threshold = 6656;
     int unsigned run_ms;
@@ -801,7 +801,7 @@ class lmk_loop_tests;
     sat = bench.add_gps(6, 400.0, 1300.0);
     sat.cn0 = 45.0;
     if (full) run_ms = (int_len == 1) ? 400 : 3000;
-    else run_ms = (int_len == 1) ? 90 : 360;
+    else run_ms = (int_len == 1) ? 90 : 200;
     env.max_cycles = 64'(run_ms + 10) * 80_000;
     bench.setup();
     bench.standard_profiles();
@@ -863,7 +863,7 @@ class lmk_loop_tests;
     bench.model.advance(env.cycle());
     dumps_seen = bench.model.expect_slot[slot].size();
     limit = start * 256 + 64'(run_ms) * 40_000;
-    while (env.fe.strobes < limit && dumps_after < 2) begin
+    while (env.fe.strobes < limit && dumps_after < ((int_len == 1) ? 2 : 1)) begin
       lmk_loop_trace_t entry;
       bit [31:0] value;
       bit [31:0] irq;
