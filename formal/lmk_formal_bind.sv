@@ -35,4 +35,15 @@ module lmk_formal_bind;
       .life_load_i ({life[36].load, life[24].load, life[12].load, life[0].load})
   );
 
+  bind lmk_cgen lmk_cgen_check u_cgen_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid),
+      .gnt_i      (gnt_o),
+      .rsp_valid_i({rsp_o[12].valid, rsp_o[11].valid, rsp_o[10].valid, rsp_o[9].valid,
+                    rsp_o[8].valid, rsp_o[7].valid, rsp_o[6].valid, rsp_o[5].valid,
+                    rsp_o[4].valid, rsp_o[3].valid, rsp_o[2].valid, rsp_o[1].valid,
+                    rsp_o[0].valid})
+  );
+
 endmodule
