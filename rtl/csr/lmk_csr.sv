@@ -106,13 +106,51 @@ module lmk_csr
 
   logic aw_take, w_take, ar_take;
   logic write_start, read_start;
+  logic aw_full_d, w_full_d, ar_full_d;
+  logic write_busy_d, read_busy_d;
+  logic awready_q, wready_q, arready_q;
 
-  assign s_axil_awready_o = enable_q && !aw_full_q && !write_busy_q;
-  assign s_axil_wready_o = enable_q && !w_full_q && !write_busy_q;
-  assign s_axil_arready_o = enable_q && !ar_full_q && !read_busy_q;
+  // The ready flops take the next values of the enable, holding and busy flags, so each ready is
+  // high in exactly the cycles in which its channel register is free.
+  assign s_axil_awready_o = awready_q;
+  assign s_axil_wready_o  = wready_q;
+  assign s_axil_arready_o = arready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
+      arready_q <= 1'b0;
+    end else begin
+      awready_q <= init_done_i && !aw_full_d && !write_busy_d;
+      wready_q  <= init_done_i && !w_full_d && !write_busy_d;
+      arready_q <= init_done_i && !ar_full_d && !read_busy_d;
+    end
+  end
+
+  always_comb begin
+    aw_full_d = aw_full_q;
+    w_full_d  = w_full_q;
+    ar_full_d = ar_full_q;
+    if (aw_take) begin
+      aw_full_d = 1'b1;
+    end else if (write_start) begin
+      aw_full_d = 1'b0;
+    end
+    if (w_take) begin
+      w_full_d = 1'b1;
+    end else if (write_start) begin
+      w_full_d = 1'b0;
+    end
+    if (ar_take) begin
+      ar_full_d = 1'b1;
+    end else if (read_start) begin
+      ar_full_d = 1'b0;
+    end
+  end
 
   assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
-  assign w_take = s_axil_wvalid_i && s_axil_wready_o;
+  assign w_take  = s_axil_wvalid_i && s_axil_wready_o;
   assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,25 +164,19 @@ module lmk_csr
       w_data_q  <= '0;
       w_strb_q  <= '0;
     end else begin
-      enable_q <= init_done_i;
+      enable_q  <= init_done_i;
+      aw_full_q <= aw_full_d;
+      w_full_q  <= w_full_d;
+      ar_full_q <= ar_full_d;
       if (aw_take) begin
-        aw_full_q <= 1'b1;
         aw_addr_q <= s_axil_awaddr_i;
-      end else if (write_start) begin
-        aw_full_q <= 1'b0;
       end
       if (w_take) begin
-        w_full_q <= 1'b1;
         w_data_q <= s_axil_wdata_i;
         w_strb_q <= s_axil_wstrb_i;
-      end else if (write_start) begin
-        w_full_q <= 1'b0;
       end
       if (ar_take) begin
-        ar_full_q <= 1'b1;
         ar_addr_q <= s_axil_araddr_i;
-      end else if (read_start) begin
-        ar_full_q <= 1'b0;
       end
     end
   end
@@ -435,11 +467,25 @@ module lmk_csr
 
   assign slot_req_o = request_q;
 
+  // Each unit has its own request valid flop, so no decode sits behind the ports
+  logic loop_valid_q;
+  logic bsync_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_valid_q  <= 1'b0;
+      bsync_valid_q <= 1'b0;
+    end else begin
+      loop_valid_q  <= unit_request_d.valid && (target_d == TARGET_LOOP);
+      bsync_valid_q <= unit_request_d.valid && (target_d == TARGET_BSYNC);
+    end
+  end
+
   always_comb begin
     loop_req_o        = unit_request_q;
-    loop_req_o.valid  = unit_request_q.valid && (target_q == TARGET_LOOP);
+    loop_req_o.valid  = loop_valid_q;
     bsync_req_o       = unit_request_q;
-    bsync_req_o.valid = unit_request_q.valid && (target_q == TARGET_BSYNC);
+    bsync_req_o.valid = bsync_valid_q;
   end
 
   // SLOT FLAG CLEAR
@@ -476,6 +522,21 @@ module lmk_csr
   logic      access_error;
 
   always_comb begin
+    write_busy_d = write_busy_q;
+    read_busy_d  = read_busy_q;
+    if (write_start) begin
+      write_busy_d = 1'b1;
+    end else if (bvalid_q && s_axil_bready_i) begin
+      write_busy_d = 1'b0;
+    end
+    if (read_start) begin
+      read_busy_d = 1'b1;
+    end else if (rvalid_q && s_axil_rready_i) begin
+      read_busy_d = 1'b0;
+    end
+  end
+
+  always_comb begin
     local_rdata  = in_units ? units_rdata : regs_rdata;
     access_error = in_units ? units_error : regs_error;
     if (local_slot) begin
@@ -504,11 +565,7 @@ module lmk_csr
       read_busy_q  <= 1'b0;
     end else begin
       // Write side
-      if (write_start) begin
-        write_busy_q <= 1'b1;
-      end else if (bvalid_q && s_axil_bready_i) begin
-        write_busy_q <= 1'b0;
-      end
+      write_busy_q <= write_busy_d;
       if (write_start && !slot_access) begin
         bvalid_q <= 1'b1;
         bresp_q  <= access_error ? RESP_SLVERR : RESP_OKAY;
@@ -520,11 +577,7 @@ module lmk_csr
       end
 
       // Read side
-      if (read_start) begin
-        read_busy_q <= 1'b1;
-      end else if (rvalid_q && s_axil_rready_i) begin
-        read_busy_q <= 1'b0;
-      end
+      read_busy_q <= read_busy_d;
       if (read_start && !slot_access) begin
         rvalid_q <= 1'b1;
         rresp_q  <= access_error ? RESP_SLVERR : RESP_OKAY;
@@ -608,6 +661,16 @@ module lmk_csr
                           ({s_axil_wdata_i, s_axil_wstrb_i}), clk_i, rst_ni)
   `LMK_ASSERT(a_ar_stable, s_axil_arvalid_i && !s_axil_arready_o |=> s_axil_arvalid_i && $stable
                            (s_axil_araddr_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_awready_view, s_axil_awready_o == (enable_q && !aw_full_q && !write_busy_q), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_wready_view, s_axil_wready_o == (enable_q && !w_full_q && !write_busy_q), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_arready_view, s_axil_arready_o == (enable_q && !ar_full_q && !read_busy_q), clk_i,
+              rst_ni)
+  `LMK_ASSERT(
+      a_unit_valid_view,
+      {loop_valid_q, bsync_valid_q} == {unit_request_q.valid && (target_q == TARGET_LOOP), unit_request_q.valid && (target_q == TARGET_BSYNC)},
+      clk_i, rst_ni)
   `LMK_ASSERT(a_no_ready_before_init,
               !enable_q |-> !(s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i,
               rst_ni)
