@@ -57,14 +57,17 @@ Requests outside the code
 Timing and arbitration
 ----------------------
 
-The grant is combinational from req_i.
+The grant is registered.
+In each cycle the arbiter decides the grant of the next cycle among the ports whose request is valid and not granted in the current cycle.
+Because a request is held until its grant, the granted port still presents it, and the generator captures its payload in the cycle of the grant.
+A request raised in cycle r is therefore granted in cycle r + 1 at the earliest, and one port is granted at most every other cycle.
 A request granted in cycle g is answered with rsp_o valid in cycle g + 5, on the same port, for one cycle.
 A new request can be granted in every cycle, and every response keeps the order of the grants.
 
 The arbiter is round-robin.
 A pointer starts at port 0 after reset.
-In each cycle the lowest valid port at or above the pointer is granted, or the lowest valid port if none is at or above it, and the pointer moves to the port after the granted one (port 12 wraps to 0).
-A requester that holds its request is therefore granted within 13 cycles.
+In each cycle the lowest candidate port at or above the pointer is chosen, or the lowest candidate port if none is at or above it, and the pointer moves to the port after the chosen one (port 12 wraps to 0).
+A requester that holds its request is therefore granted within 14 cycles, that is at most 13 cycles after the cycle in which its request is raised.
 
 Implementation
 --------------
@@ -72,10 +75,11 @@ Implementation
 The generator script writes the matrices of one register step raised to the powers 2^0 to 2^9 for G1, G2 and the GLONASS register, together with the matrices that give the 16 outputs of G1 and GLONASS and the 25 G2 sequence bits from which the phase selector picks.
 The pipeline has five stages:
 
-#. arbitration and capture of the request and of the PRN's two G2 stages
+#. grant and capture of the request and of the PRN's two G2 stages
 #. jump over chip bits 0 to 3
 #. jump over chip bits 4 to 6
 #. jump over chip bits 7 to 9
 #. 16 outputs per register, the PRN's two G2 stages selected by shifts, and the sum
 
 All three registers are jumped in parallel, and the band selects the result in the last stage.
+Each port has its own response register, so the windows of the twelve engines and of the search leave from flops that can be placed beside their loads.
