@@ -113,53 +113,65 @@ module lmk_cgen
   endfunction
 
   // ROUND-ROBIN ARBITER
-  logic [  CGEN_REQ-1:0] req_valid;
+  // The grant is registered. It is decided one cycle ahead among the requests that are valid and
+  // not granted in this cycle, which stay valid in the next one because a request is held until
+  // its grant.
+  logic [  CGEN_REQ-1:0] candidate;
   logic [  CGEN_REQ-1:0] above_pointer;
   logic [CGEN_REQ_W-1:0] pointer_q;
-  logic [CGEN_REQ_W-1:0] grant_port;
-  logic                  grant_any;
-  logic                  grant_found;
+  logic [CGEN_REQ_W-1:0] next_port;
+  logic                  next_any;
+  logic                  next_found;
+  logic [  CGEN_REQ-1:0] gnt_q;
+  logic [CGEN_REQ_W-1:0] grant_port_q;
+  logic                  grant_any_q;
 
   always_comb begin
     for (int r = 0; r < CGEN_REQ; r++) begin
-      req_valid[r]     = req_i[r].valid;
-      above_pointer[r] = req_i[r].valid && (CGEN_REQ_W'(r) >= pointer_q);
+      candidate[r]     = req_i[r].valid && !gnt_q[r];
+      above_pointer[r] = candidate[r] && (CGEN_REQ_W'(r) >= pointer_q);
     end
   end
 
   always_comb begin
-    grant_port  = '0;
-    grant_found = 1'b0;
+    next_port  = '0;
+    next_found = 1'b0;
     for (int r = 0; r < CGEN_REQ; r++) begin
-      if (above_pointer[r] && !grant_found) begin
-        grant_port  = CGEN_REQ_W'(r);
-        grant_found = 1'b1;
+      if (above_pointer[r] && !next_found) begin
+        next_port  = CGEN_REQ_W'(r);
+        next_found = 1'b1;
       end
     end
     for (int r = 0; r < CGEN_REQ; r++) begin
-      if (req_valid[r] && !grant_found) begin
-        grant_port  = CGEN_REQ_W'(r);
-        grant_found = 1'b1;
+      if (candidate[r] && !next_found) begin
+        next_port  = CGEN_REQ_W'(r);
+        next_found = 1'b1;
       end
     end
-    grant_any = |req_valid;
-  end
-
-  always_comb begin
-    gnt_o = '0;
-    gnt_o[grant_port] = grant_any;
+    next_any = |candidate;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q <= '0;
-    end else if (grant_any) begin
-      pointer_q <= (grant_port == CGEN_REQ_W'(CGEN_REQ - 1)) ? '0 : grant_port + 1'b1;
+      pointer_q    <= '0;
+      gnt_q        <= '0;
+      grant_port_q <= '0;
+      grant_any_q  <= 1'b0;
+    end else begin
+      gnt_q            <= '0;
+      gnt_q[next_port] <= next_any;
+      grant_port_q     <= next_port;
+      grant_any_q      <= next_any;
+      if (next_any) begin
+        pointer_q <= (next_port == CGEN_REQ_W'(CGEN_REQ - 1)) ? '0 : next_port + 1'b1;
+      end
     end
   end
 
+  assign gnt_o = gnt_q;
+
   // STAGE 1: CAPTURE
-  // The valid bit of the granted request is not needed, grant_any stands for it
+  // The valid bit of the granted request is not needed, grant_any_q stands for it
   // verilator lint_off UNUSEDSIGNAL
   cgen_req_t                  granted_req;
   // verilator lint_on UNUSEDSIGNAL
@@ -172,15 +184,15 @@ module lmk_cgen
   stage_state_t               state_d      [3];
   stage_state_t               state_q      [3];
 
-  assign granted_req  = (grant_port < CGEN_REQ_W'(CGEN_REQ)) ? req_i[grant_port] : '0;
+  assign granted_req  = (grant_port_q < CGEN_REQ_W'(CGEN_REQ)) ? req_i[grant_port_q] : '0;
   assign granted_band = granted_req.band;
   assign granted_prn  = granted_req.prn;
   assign granted_chip = granted_req.chip;
   assign granted_taps = g2_taps(granted_prn);
 
   always_comb begin
-    info_d[0].valid = grant_any;
-    info_d[0].port = grant_port;
+    info_d[0].valid = grant_any_q;
+    info_d[0].port = grant_port_q;
     info_d[0].band = granted_band;
     info_d[0].chip = granted_chip;
     info_d[0].prn_ok = (granted_prn >= PRN_W'(GPS_PRN_MIN)) && (granted_prn <= PRN_W'(GPS_PRN_MAX));
@@ -224,9 +236,6 @@ module lmk_cgen
   logic [  CODE_WIN-1:0] g2_bits_a;
   logic [  CODE_WIN-1:0] g2_bits_b;
   logic [  CODE_WIN-1:0] window_d;
-  logic [  CODE_WIN-1:0] window_q;
-  logic                  rsp_valid_q;
-  logic [CGEN_REQ_W-1:0] rsp_port_q;
 
   always_comb begin
     for (int i = 0; i < CODE_WIN; i++) begin
@@ -252,37 +261,45 @@ module lmk_cgen
     end
   end
 
+  // RESPONSES
+  // Every port has its own response register, so the window reaches each engine and the search
+  // from flops that can be placed beside them.
+  cgen_rsp_t [CGEN_REQ-1:0] rsp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      window_q    <= '0;
-      rsp_valid_q <= 1'b0;
-      rsp_port_q  <= '0;
+      rsp_q <= '0;
     end else begin
-      window_q    <= window_d;
-      rsp_valid_q <= info_q[3].valid;
-      rsp_port_q  <= info_q[3].port;
+      for (int r = 0; r < CGEN_REQ; r++) begin
+        rsp_q[r].valid <= info_q[3].valid && (info_q[3].port == CGEN_REQ_W'(r));
+        rsp_q[r].chips <= (info_q[3].valid && (info_q[3].port == CGEN_REQ_W'(r))) ? window_d : '0;
+      end
     end
   end
 
-  // RESPONSES
-  always_comb begin
-    for (int r = 0; r < CGEN_REQ; r++) begin
-      rsp_o[r].valid = rsp_valid_q && (rsp_port_q == CGEN_REQ_W'(r));
-      rsp_o[r].chips = rsp_o[r].valid ? window_q : '0;
-    end
-  end
+  assign rsp_o = rsp_q;
 
   // ASSERTIONS
+  logic [CGEN_REQ-1:0] req_valid;
+
+  always_comb begin
+    for (int r = 0; r < CGEN_REQ; r++) begin
+      req_valid[r] = req_i[r].valid;
+    end
+  end
+
   `LMK_ASSERT(GrantOneHot, $onehot0(gnt_o), clk_i, rst_ni)
   `LMK_ASSERT(GrantToValid, (gnt_o & ~req_valid) == '0, clk_i, rst_ni)
-  `LMK_ASSERT(GrantWhenAsked, (|req_valid) == (|gnt_o), clk_i, rst_ni)
+  `LMK_ASSERT(GrantPortMatches, grant_any_q == (|gnt_o) && (!grant_any_q || gnt_o[grant_port_q]),
+              clk_i, rst_ni)
+  `LMK_ASSERT(GrantWhenAsked, (|(req_valid & ~gnt_o)) |=> (|gnt_o), clk_i, rst_ni)
   `LMK_ASSERT(ResponseOneHot, $onehot0({rsp_o[12].valid, rsp_o[11].valid, rsp_o[10].valid,
                                         rsp_o[9].valid, rsp_o[8].valid, rsp_o[7].valid,
                                         rsp_o[6].valid, rsp_o[5].valid, rsp_o[4].valid,
                                         rsp_o[3].valid, rsp_o[2].valid, rsp_o[1].valid,
                                         rsp_o[0].valid}), clk_i, rst_ni)
   `LMK_ASSERT(PointerInRange, pointer_q < CGEN_REQ_W'(CGEN_REQ), clk_i, rst_ni)
-  `LMK_ASSERT(GrantInRange, grant_port < CGEN_REQ_W'(CGEN_REQ), clk_i, rst_ni)
+  `LMK_ASSERT(GrantInRange, grant_port_q < CGEN_REQ_W'(CGEN_REQ), clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(GrantKnown, gnt_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(ResponseKnown, rsp_o, clk_i, rst_ni)
 

@@ -3,6 +3,7 @@ module tb_cgen;
   import lmk_pkg::*;
 
   localparam int unsigned LATENCY = 5;
+  localparam int unsigned WAIT_MAX = CGEN_REQ;  // registered grant, so one cycle over the ports
   localparam int unsigned RANDOM_PER_CODE = 8;
   localparam int unsigned GLO_PRN = 0;
 
@@ -76,6 +77,10 @@ module tb_cgen;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < CGEN_REQ; p++) begin
+        if (gnt[p] && !req[p].valid) begin
+          $error("port %0d granted without a request", p);
+          errors++;
+        end
         if (gnt[p]) begin
           pending_t entry;
           entry.req         = req[p];
@@ -99,7 +104,7 @@ module tb_cgen;
     if (rst_n) begin
       cycle <= cycle + 1;
       for (int p = 0; p < CGEN_REQ; p++) begin
-        if (wait_cycles[p] >= int'(CGEN_REQ)) begin
+        if (wait_cycles[p] > int'(WAIT_MAX)) begin
           $error("port %0d waited %0d cycles for a grant", p, wait_cycles[p]);
           errors++;
         end
