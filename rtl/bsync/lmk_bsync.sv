@@ -33,110 +33,9 @@ module lmk_bsync
 
   localparam int unsigned ADDR_W = $clog2(NUM_SLOT);
 
-  typedef struct packed {
-    logic       valid;
-    logic       is_reg;
-    logic       reg_error;
-    logic [1:0] reg_word;
-    entry_t     entry;
-  } token_t;
-
   typedef logic [LANES*LANE_W-1:0] state_bits_t;
 
-  // CAPTURE
-  entry_t cap_d;
-  entry_t cap_q;
-  logic cap_valid_d;
-  logic cap_valid_q;
-  logic [DIGIT_W-1:0] cap_digits_q;  // epoch digit sum, for the epoch modulo 20
-  entry_t push_entry;
-
-  assign cap_valid_d = dump_i.valid && dump_take_i &&
-                       (dump_i.kind == DUMP_KIND_DUMP || dump_i.kind == DUMP_KIND_STATUS);
-
-  always_comb begin
-    cap_d = '0;
-    cap_d.slot = dump_i.slot;
-    cap_d.generation = dump_i.generation;
-    cap_d.band = dump_i.band;
-    cap_d.status = dump_i.kind == DUMP_KIND_STATUS;
-    cap_d.first = dump_i.flags.first;
-    cap_d.invalid = dump_i.flags.invalid;
-    cap_d.partial_valid = dump_i.flags.partial_valid;
-    cap_d.int_len = dump_i.int_len;
-    cap_d.epoch = dump_i.epoch;
-    cap_d.sample_time = dump_i.sample_time[SAMPLE_TIME_W-1:0];
-    cap_d.ms_in_bit = dump_i.setting.ms_in_bit;
-    cap_d.spacing = dump_i.setting.spacing;
-    cap_d.wipe = dump_i.setting.wipe;
-    cap_d.mode_hw = dump_i.setting.mode_hw;
-    cap_d.prompt = dump_i.total.p_i;
-    cap_d.prompt_partial = dump_i.partial.p_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_valid_q <= 1'b0;
-    end else begin
-      cap_valid_q <= cap_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cap_valid_d) begin
-      cap_q <= cap_d;
-      cap_digits_q <= digit_sum(dump_i.epoch);
-    end
-  end
-
-  always_comb begin
-    push_entry = cap_q;
-    push_entry.residue = mod20_finish(cap_digits_q, cap_q.epoch[1:0]);
-    // 2^32 is 0 mod 4 and 1 mod 5
-    push_entry.residue_wrap = mod20_finish(cap_digits_q + 1'b1, cap_q.epoch[1:0]);
-    push_entry.start_epoch = cap_q.epoch - EPOCH_W'(cap_q.int_len);
-    push_entry.position = sub20(cap_q.ms_in_bit, MS_W'(1));
-    {push_entry.lane, push_entry.hist_word} = bin_place(push_entry.position);
-  end
-
-  // DUMP QUEUE
-  entry_t head;
-  logic   queue_full;
-  logic   queue_empty;
-  logic   pop;
-
-  lmk_bsync_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .T    (entry_t)
-  ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (cap_valid_q),
-      .data_i (push_entry),
-      .full_o (queue_full),
-      .pop_i  (pop),
-      .data_o (head),
-      .empty_o(queue_empty)
-  );
-
-  // INITIALIZATION
-  logic [ADDR_W-1:0] init_addr_q;
-  logic              init_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_addr_q <= '0;
-      init_done_q <= 1'b0;
-    end else if (!init_done_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      init_done_q <= init_addr_q == ADDR_W'(NUM_SLOT - 1);
-    end
-  end
-
-  assign init_done_o = init_done_q;
-
-  // ISSUE
-  // A dump or register read enters when no earlier token of its slot is in flight.
+  // INTAKE
   token_t t1_q;
   token_t t2_q;
   token_t t3_q;
@@ -144,58 +43,32 @@ module lmk_bsync
   // verilator lint_off UNUSEDSIGNAL
   token_t t5_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic   head_hazard;
-  logic   reg_hazard;
-  logic   reg_accept;
   token_t issue;
+  logic init_done;
+  logic [ADDR_W-1:0] init_addr;
+  logic [PIPE_STEPS-1:0] flight_valid;
+  logic [PIPE_STEPS-1:0][SLOT_W-1:0] flight_slot;
 
-  function automatic logic in_flight(input logic valid, input logic [SLOT_W-1:0] token_slot,
-                                     input logic [SLOT_W-1:0] slot);
-    return valid && (token_slot == slot);
-  endfunction
+  assign flight_valid = {t5_q.valid, t4_q.valid, t3_q.valid, t2_q.valid, t1_q.valid};
+  assign flight_slot = {
+    t5_q.entry.slot, t4_q.entry.slot, t3_q.entry.slot, t2_q.entry.slot, t1_q.entry.slot
+  };
 
-  assign head_hazard = in_flight(
-      t1_q.valid, t1_q.entry.slot, head.slot
-  ) || in_flight(
-      t2_q.valid, t2_q.entry.slot, head.slot
-  ) || in_flight(
-      t3_q.valid, t3_q.entry.slot, head.slot
-  ) || in_flight(
-      t4_q.valid, t4_q.entry.slot, head.slot
-  ) || in_flight(
-      t5_q.valid, t5_q.entry.slot, head.slot
-  );
-  assign reg_hazard = in_flight(
-      t1_q.valid, t1_q.entry.slot, reg_req_i.slot
-  ) || in_flight(
-      t2_q.valid, t2_q.entry.slot, reg_req_i.slot
-  ) || in_flight(
-      t3_q.valid, t3_q.entry.slot, reg_req_i.slot
-  ) || in_flight(
-      t4_q.valid, t4_q.entry.slot, reg_req_i.slot
-  ) || in_flight(
-      t5_q.valid, t5_q.entry.slot, reg_req_i.slot
+  lmk_bsync_intake u_intake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dump_i         (dump_i),
+      .dump_take_i    (dump_take_i),
+      .reg_req_i      (reg_req_i),
+      .reg_req_ready_o(reg_req_ready_o),
+      .flight_valid_i (flight_valid),
+      .flight_slot_i  (flight_slot),
+      .issue_o        (issue),
+      .init_done_o    (init_done),
+      .init_addr_o    (init_addr)
   );
 
-  // A register read waits for an empty queue, so it sees every dump taken before it.
-  assign pop = init_done_q && !queue_empty && !head_hazard;
-  assign reg_accept = init_done_q && reg_req_i.valid && queue_empty && !cap_valid_q && !reg_hazard;
-  assign reg_req_ready_o = reg_accept;
-
-  always_comb begin
-    issue = '0;
-    if (pop) begin
-      issue.valid = 1'b1;
-      issue.entry = head;
-    end else if (reg_accept) begin
-      issue.valid = 1'b1;
-      issue.is_reg = 1'b1;
-      issue.reg_error = reg_req_i.write || (reg_req_i.word >= 4'(REG_WORDS)) ||
-                        (reg_req_i.slot >= SLOT_W'(NUM_SLOT));
-      issue.reg_word = reg_req_i.word[1:0];
-      issue.entry.slot = (reg_req_i.slot < SLOT_W'(NUM_SLOT)) ? reg_req_i.slot : '0;
-    end
-  end
+  assign init_done_o = init_done;
 
   // PIPELINE TOKENS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,12 +169,16 @@ module lmk_bsync
   logic wrap_q;  // the epoch count wrapped since the slot's last used dump
   logic [MS_W-1:0] end_pos_q;
   logic [MS_W-1:0] start_pos_q;
+  logic at_start_q;  // the dump starts at a bit edge
+  logic second_half_q;  // it starts in the second half of the bit
   band_e band0;
+  logic written0;  // the dump's histogram word was written since the restart
   logic [BIN_W-1:0] count_read;
   logic [BIN_W-1:0] count_next;
   logic [BIN_W-1:0] count_other;
-  logic [BIN_W:0] pair_wide;
+  logic [BIN_W+1:0] pair_wide;
   logic [BIN_W-1:0] pair_sum;
+  logic count_above;
   logic [BIN_W-1:0] other_q;  // the bin 10 positions away
   state_t ram_state_q;
   logic [HIST_WORD_W-1:0] hist_q;
@@ -310,6 +187,9 @@ module lmk_bsync
   commit_state_e read_commit_q;
   logic match_q;  // valid state of the same generation
   logic restart_q;  // first dump after a start
+  logic signed [SUM_W-1:0] neg_prompt_q;
+  logic signed [SUM_W-1:0] tail_q;  // prompt after the partial
+  logic signed [SUM_W-1:0] neg_tail_q;
 
   assign read_state = state_t'(state_rdata[STATE_W-1:0]);
   assign restart0 = t1_q.valid && !t1_q.is_reg && !t1_q.entry.status && t1_q.entry.first;
@@ -317,33 +197,34 @@ module lmk_bsync
   // Position of the dump in the bit grid, both for a plain and a wrapped epoch count
   assign end_pos0 = sub20(t1_q.entry.residue, read_state.edge_residue);
   assign end_wrap0 = sub20(t1_q.entry.residue_wrap, read_state.edge_residue);
-  assign start_pos0 = (t1_q.entry.int_len == LEN_W'(MS_IN_BIT)) ? end_pos0 : sub20(
-      end_pos0, MS_W'(t1_q.entry.int_len)
-  );
-  assign start_wrap0 = (t1_q.entry.int_len == LEN_W'(MS_IN_BIT)) ? end_wrap0 : sub20(
-      end_wrap0, MS_W'(t1_q.entry.int_len)
-  );
+  assign start_pos0 = sub20(t1_q.entry.start_residue, read_state.edge_residue);
+  assign start_wrap0 = sub20(t1_q.entry.start_wrap, read_state.edge_residue);
   assign wrap0 = !restart0 && (read_state.stage == STAGE_SYNC) &&
                  (t1_q.entry.epoch < read_state.last_epoch);
 
   // The bin update is formed here, so step 1 starts from the new counts.
   assign band0 = restart0 ? t1_q.entry.band : read_state.band;
-  assign count_read = hist_word0[BIN_W*t1_q.entry.lane+:BIN_W];
-  assign count_next = (count_read == BIN_MAX) ? BIN_MAX : count_read + 1'b1;
-  assign count_other = hist_word0[BIN_W*32'(t1_q.entry.lane^2'd2)+:BIN_W];
-  assign pair_wide = {1'b0, count_next} + {1'b0, count_other};
-  assign pair_sum = pair_wide[BIN_W] ? BIN_MAX : pair_wide[BIN_W-1:0];
 
-  // Histogram words not written since the restart read as zero.
+  // Histogram words not written since the restart read as zero. The counts are formed from the
+  // word as read and the mask picks them last, because the mask comes from the slower state
+  // macro. The pair sum adds the increment as a carry, beside the increment itself: a saturated
+  // bin saturates the pair as well.
   always_comb begin
-    hist_word0 = '0;
+    written0 = 1'b0;
     // Check the index before the read so that synthesis sees it bounded
     if (32'(t1_q.entry.hist_word) < HIST_WORDS) begin
-      if (!restart0 && read_state.hist_mask[t1_q.entry.hist_word]) begin
-        hist_word0 = hist_rdata;
-      end
+      written0 = !restart0 && read_state.hist_mask[t1_q.entry.hist_word];
     end
   end
+
+  assign hist_word0 = written0 ? hist_rdata : '0;
+  assign count_read = hist_rdata[BIN_W*t1_q.entry.lane+:BIN_W];
+  assign count_next = (count_read == BIN_MAX) ? BIN_MAX : count_read + 1'b1;
+  assign count_other = hist_rdata[BIN_W*32'(t1_q.entry.lane^2'd2)+:BIN_W];
+  assign pair_wide = {2'b0, count_read} + {2'b0, count_other} + (BIN_W + 2)'(1);
+  assign pair_sum = (|pair_wide[BIN_W+1:BIN_W]) ? BIN_MAX : pair_wide[BIN_W-1:0];
+  assign count_above = (count_read >= count_other) &&
+                       !(count_read == BIN_MAX && count_other == BIN_MAX);
 
   // A restart replaces the state as read, so step 1 sees the fresh state without a mux.
   always_comb begin
@@ -356,17 +237,27 @@ module lmk_bsync
   always_ff @(posedge clk_i) begin
     ram_state_q <= restart0 ? fresh : read_state;
     hist_q <= hist_word0;
-    count_q <= count_next;
-    other_q <= count_other;
-    value_q <= (band0 == BAND_GLO) ? pair_sum : count_next;
-    above_q <= count_next > count_other;
+    count_q <= written0 ? count_next : BIN_W'(1);
+    other_q <= written0 ? count_other : '0;
+    if (band0 == BAND_GLO) begin
+      value_q <= written0 ? pair_sum : BIN_W'(1);
+    end else begin
+      value_q <= written0 ? count_next : BIN_W'(1);
+    end
+    above_q <= written0 ? count_above : 1'b1;
     wrap_q <= wrap0;
     end_pos_q <= wrap0 ? end_wrap0 : end_pos0;
     start_pos_q <= wrap0 ? start_wrap0 : start_pos0;
+    at_start_q <= wrap0 ? (t1_q.entry.start_wrap == read_state.edge_residue) :
+                          (t1_q.entry.start_residue == read_state.edge_residue);
+    second_half_q <= wrap0 ? (start_wrap0 >= MS_W'(HALF_BIT)) : (start_pos0 >= MS_W'(HALF_BIT));
     batch_q <= batch_rdata;
     read_commit_q <= read_commit;
     match_q <= (read_state.stage != STAGE_NONE) && (read_state.generation == t1_q.entry.generation);
     restart_q <= restart0;
+    neg_prompt_q <= -t1_q.entry.prompt;
+    tail_q <= t1_q.entry.prompt - t1_q.entry.prompt_partial;
+    neg_tail_q <= t1_q.entry.prompt_partial - t1_q.entry.prompt;
   end
 
   // STEP 1: USE, SEARCH AND PIECES
@@ -384,6 +275,7 @@ module lmk_bsync
   logic                     hist_we1;
   logic   [HIST_WORD_W-1:0] hist_word1;
   logic                     synced1;
+  logic                     declared1;  // the edge lies at the start of the declaring dump
   bit_t                     bit1;
   logic   [           31:0] reg_data1;
 
@@ -409,18 +301,25 @@ module lmk_bsync
       .state_o     (searched),
       .hist_we_o   (hist_we1),
       .hist_o      (hist_word1),
-      .synced_o    (synced1)
+      .synced_o    (synced1),
+      .edge_here_o (declared1)
   );
 
   lmk_bsync_piece u_piece (
-      .entry_i     (t2_q.entry),
-      .state_i     (base),
-      .use_i       (use1),
-      .contiguous_i(contiguous),
-      .end_pos_i   (end_pos_q),
-      .start_pos_i (start_pos_q),
-      .state_o     (cut),
-      .bit_o       (bit1)
+      .entry_i      (t2_q.entry),
+      .state_i      (base),
+      .use_i        (use1),
+      .declared_i   (declared1),
+      .contiguous_i (contiguous),
+      .end_pos_i    (end_pos_q),
+      .start_pos_i  (start_pos_q),
+      .at_start_i   (at_start_q),
+      .second_half_i(second_half_q),
+      .neg_prompt_i (neg_prompt_q),
+      .tail_i       (tail_q),
+      .neg_tail_i   (neg_tail_q),
+      .state_o      (cut),
+      .bit_o        (bit1)
   );
 
   always_comb begin
@@ -635,9 +534,9 @@ module lmk_bsync
     end
   end
 
-  assign state_we = !init_done_q || s4_write_q;
-  assign state_waddr = !init_done_q ? init_addr_q : t5_q.entry.slot[ADDR_W-1:0];
-  assign state_wdata = !init_done_q ? '0 : state_bits_t'(s4_state_q);
+  assign state_we = !init_done || s4_write_q;
+  assign state_waddr = !init_done ? init_addr : t5_q.entry.slot[ADDR_W-1:0];
+  assign state_wdata = !init_done ? '0 : state_bits_t'(s4_state_q);
 
   assign hist_we = s4_hist_we_q;
   assign hist_waddr = s4_hist_addr_q;
@@ -668,7 +567,6 @@ module lmk_bsync
   // RECORDS
   record_t rec_head;
   logic    rec_full;
-  logic    rec_empty;
 
   lmk_bsync_fifo #(
       .DEPTH (REC_QUEUE_DEPTH),
@@ -682,17 +580,16 @@ module lmk_bsync
       .full_o (rec_full),
       .pop_i  (rec_valid_o && rec_ready_i),
       .data_o (rec_head),
-      .empty_o(rec_empty)
+      .valid_o(rec_valid_o)
   );
 
-  assign rec_valid_o = !rec_empty;
-
+  // The head register drives the port, so every field is a wire or a constant.
   always_comb begin
     rec_o = '0;
     rec_o.kind = REC_SYMBOLS;
     rec_o.slot = 8'(rec_head.slot);
     rec_o.flags[DUMP_F_GEN_LO+:GEN_W] = rec_head.generation;
-    rec_o.flags[DUMP_F_BAND] = rec_head.band == BAND_GLO;
+    rec_o.flags[DUMP_F_BAND] = rec_head.band;
     rec_o.sample_time = rec_head.sample_time;
     rec_o.aux = 16'(rec_head.count);
     rec_o.payload[31:0] = rec_head.epoch;
@@ -702,8 +599,8 @@ module lmk_bsync
       5'd0,
       rec_head.inverted,
       rec_head.mark,
-      rec_head.band == BAND_GLO,
-      (rec_head.band == BAND_GLO) ? 8'(GLO_SYMBOL_MS) : 8'(GPS_SYMBOL_MS)
+      rec_head.band,
+      rec_head.symbol_ms
     };
     rec_o.payload[64+:BATCH_WORDS*BATCH_WORD_W] = rec_head.symbols;
   end
@@ -726,10 +623,8 @@ module lmk_bsync
   assign sync_o = sync_q;
 
   // ASSERTIONS
-  `LMK_ASSERT(a_queue_room, !(cap_valid_q && queue_full), clk_i, rst_ni)
   `LMK_ASSERT(a_record_room, !(s4_rec_valid_q && rec_full), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_rec_hold, rec_valid_o, rec_ready_i, rec_o, clk_i, rst_ni)
-  `LMK_ASSERT(a_no_dump_in_init, !(pop && !init_done_q), clk_i, rst_ni)
   `LMK_ASSERT(a_slot_range, !(t2_q.valid && !t2_q.is_reg) || t2_q.entry.slot < SLOT_W'(NUM_SLOT),
               clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_rec_known, rec_valid_o, clk_i, rst_ni)

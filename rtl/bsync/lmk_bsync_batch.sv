@@ -118,6 +118,7 @@ module lmk_bsync_batch
     rec_o.inverted = batch.batch_inverted;
     rec_o.mark_index = batch.batch_mark_index;
     rec_o.band = state_i.band;
+    rec_o.symbol_ms = glo ? 8'(GLO_SYMBOL_MS) : 8'(GPS_SYMBOL_MS);
     rec_o.generation = state_i.generation;
     rec_o.slot = entry_i.slot;
   end

@@ -13,7 +13,7 @@ module lmk_bsync_fifo #(
     output logic full_o,
     input  logic pop_i,
     output T     data_o,
-    output logic empty_o
+    output logic valid_o
 );
 
   `include "lmk_assert.svh"
@@ -87,7 +87,7 @@ module lmk_bsync_fifo #(
     end
 
     assign data_o  = head_q;
-    assign empty_o = !head_valid_q;
+    assign valid_o = head_valid_q;
 
     `LMK_ASSERT(a_fetch_free, !(fetch_q && head_valid_q), clk_i, rst_ni)
   end else begin : g_flops
@@ -103,12 +103,12 @@ module lmk_bsync_fifo #(
     end
 
     assign data_o  = mem_q[rd_q];
-    assign empty_o = count_q == '0;
+    assign valid_o = count_q != '0;
   end
 
   // ASSERTIONS
   `LMK_ASSERT(a_no_overflow, !(push_i && full_o), clk_i, rst_ni)
-  `LMK_ASSERT(a_no_underflow, !(pop_i && empty_o), clk_i, rst_ni)
+  `LMK_ASSERT(a_no_underflow, !(pop_i && !valid_o), clk_i, rst_ni)
   `LMK_ASSERT(a_count_range, count_q <= CNT_W'(DEPTH), clk_i, rst_ni)
 
 endmodule

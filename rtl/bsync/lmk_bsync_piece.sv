@@ -4,15 +4,21 @@ module lmk_bsync_piece
   import lmk_bsync_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
-    input  entry_t            entry_i,
+    input  entry_t                  entry_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  state_t            state_i,       // state before the dump
-    input  logic              use_i,
-    input  logic              contiguous_i,
-    input  logic   [MS_W-1:0] end_pos_i,     // position of the dump's end in the bit
-    input  logic   [MS_W-1:0] start_pos_i,   // position of its start
-    output state_t            state_o,
-    output bit_t              bit_o
+    input  state_t                  state_i,        // state before the dump
+    input  logic                    use_i,
+    input  logic                    declared_i,     // the dump declares an edge at its own start
+    input  logic                    contiguous_i,
+    input  logic        [ MS_W-1:0] end_pos_i,      // position of the dump's end in the bit
+    input  logic        [ MS_W-1:0] start_pos_i,    // position of its start
+    input  logic                    at_start_i,     // start_pos_i is 0
+    input  logic                    second_half_i,  // start_pos_i is 10 or more
+    input  logic signed [SUM_W-1:0] neg_prompt_i,   // -P
+    input  logic signed [SUM_W-1:0] tail_i,         // P minus the partial
+    input  logic signed [SUM_W-1:0] neg_tail_i,     // the partial minus P
+    output state_t                  state_o,
+    output bit_t                    bit_o
 );
 
   logic                    synced;
@@ -28,7 +34,8 @@ module lmk_bsync_piece
   logic                    start;
   logic                    second_half;
   logic                    keep_sign;  // the engine already wiped the meander
-  logic signed [SUM_W-1:0] remainder;
+  logic signed [SUM_W-1:0] plus_last;
+  logic signed [SUM_W-1:0] minus_last;
   logic                    negate;
   logic signed [SUM_W-1:0] value;
   logic signed [SUM_W-1:0] tail;
@@ -48,28 +55,30 @@ module lmk_bsync_piece
   assign start_pos = start_pos_i;
   assign reach = {1'b0, start_pos} + {1'b0, entry_i.int_len};
 
-  assign split = glo && (start_pos == '0) && (entry_i.int_len == LEN_W'(MS_IN_BIT)) &&
+  assign split = glo && at_start_i && (entry_i.int_len == LEN_W'(MS_IN_BIT)) &&
                  entry_i.partial_valid;
   assign cross_edge = reach > (MS_W + 1)'(MS_IN_BIT);
   assign cross_mid = glo && (start_pos < MS_W'(HALF_BIT)) && (reach > (MS_W + 1)'(HALF_BIT)) &&
                      !split;
   assign broken = synced && (!contiguous_i || entry_i.invalid || !length_ok || cross_edge ||
                              cross_mid);
-  assign start = synced && !broken && (start_pos == '0);
+  assign start = synced && !broken && at_start_i;
 
   // MEANDER-REMOVED PIECES
-  assign second_half = start_pos >= MS_W'(HALF_BIT);
+  assign second_half = second_half_i;
   assign keep_sign = state_i.last_wipe;
-  assign remainder = entry_i.prompt - entry_i.prompt_partial;
   assign negate = glo && second_half && !keep_sign;
-  assign value = negate ? -entry_i.prompt : entry_i.prompt;
-  assign tail = keep_sign ? remainder : -remainder;
+  assign value = negate ? neg_prompt_i : entry_i.prompt;
+  assign tail = keep_sign ? tail_i : neg_tail_i;
 
   // The sums restart on every piece at the bit start. A broken bit is never sent, so its sums
   // need no care.
-  assign at_start = start_pos == '0;
-  // Both signs are added side by side, to keep the position decision off the adder.
-  assign added = negate ? state_i.sum_last - entry_i.prompt : state_i.sum_last + entry_i.prompt;
+  assign at_start = at_start_i;
+  // Both signs are added side by side from registered operands, to keep the position decision
+  // off the adders.
+  assign plus_last = state_i.sum_last + entry_i.prompt;
+  assign minus_last = state_i.sum_last + neg_prompt_i;
+  assign added = negate ? minus_last : plus_last;
   assign added_first = state_i.sum_first + entry_i.prompt;
 
   always_comb begin
@@ -88,16 +97,22 @@ module lmk_bsync_piece
   assign good = broken ? 1'b0 : (start ? 1'b1 : state_i.good);
 
   // NEXT STATE
+  // The declaring dump is a contiguous 1 ms piece, so it starts the first bit with its own
+  // prompt, in the first half for GLONASS, whatever the grid before it said.
   always_comb begin
     state_o = state_i;
     if (synced) begin
       state_o.good = good;
       state_o.sum_first = sum_first;
       state_o.sum_last = sum_next;
-      if (start && state_i.count == '0) begin
-        state_o.batch_epoch = state_i.last_epoch;
-        state_o.batch_time  = state_i.last_time;
-      end
+    end else if (declared_i) begin
+      state_o.good = 1'b1;
+      state_o.sum_first = glo ? entry_i.prompt : '0;
+      state_o.sum_last = glo ? '0 : entry_i.prompt;
+    end
+    if ((start || declared_i) && state_i.count == '0) begin
+      state_o.batch_epoch = state_i.last_epoch;
+      state_o.batch_time  = state_i.last_time;
     end
   end
 

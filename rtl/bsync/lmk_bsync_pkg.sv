@@ -74,6 +74,8 @@ package lmk_bsync_pkg;
     logic [EPOCH_W-1:0]       start_epoch;     // epoch - int_len, where the integration began
     logic [MS_W-1:0]          residue;         // epoch mod 20
     logic [MS_W-1:0]          residue_wrap;    // (epoch + 2^32) mod 20
+    logic [MS_W-1:0]          start_residue;   // start_epoch mod 20
+    logic [MS_W-1:0]          start_wrap;      // (start_epoch + 2^32) mod 20
     logic [MS_W-1:0]          position;        // ms-in-bit of the epoch before
     logic [1:0]               lane;            // histogram lane and word of that position
     logic [2:0]               hist_word;
@@ -137,6 +139,7 @@ package lmk_bsync_pkg;
 
   // A finished batch waiting in the record queue
   typedef struct packed {
+    logic [7:0]                               symbol_ms;
     logic [BATCH_WORDS-1:0][BATCH_WORD_W-1:0] symbols;
     logic [SAMPLE_TIME_W-1:0]                 sample_time;
     logic [EPOCH_W-1:0]                       epoch;
@@ -148,6 +151,17 @@ package lmk_bsync_pkg;
     logic [GEN_W-1:0]                         generation;
     logic [SLOT_W-1:0]                        slot;
   } record_t;
+
+  // A dump or register read on its way through the pipeline
+  localparam int unsigned PIPE_STEPS = 5;
+
+  typedef struct packed {
+    logic       valid;
+    logic       is_reg;
+    logic       reg_error;
+    logic [1:0] reg_word;
+    entry_t     entry;
+  } token_t;
 
   // A good bit at its end, handed from the piece step to the symbol step
   typedef struct packed {

@@ -21,7 +21,8 @@ module lmk_bsync_search
     output state_t                       state_o,
     output logic                         hist_we_o,
     output logic       [HIST_WORD_W-1:0] hist_o,
-    output logic                         synced_o       // bit edge declared on this dump
+    output logic                         synced_o,      // bit edge declared on this dump
+    output logic                         edge_here_o    // that edge lies at the dump's start
 );
 
   logic                                piece;
@@ -175,5 +176,6 @@ module lmk_bsync_search
   end
 
   assign synced_o = edge_found;
+  assign edge_here_o = edge_found && (glo ? !above_i : (same_pos || above_best));
 
 endmodule
