@@ -7,6 +7,7 @@ rtl/pkg/lmk_cfg_pkg.sv
 rtl/common/lmk_ram_tp.sv
 rtl/bsync/lmk_bsync_pkg.sv
 rtl/bsync/lmk_bsync_fifo.sv
+rtl/bsync/lmk_bsync_intake.sv
 rtl/bsync/lmk_bsync_search.sv
 rtl/bsync/lmk_bsync_piece.sv
 rtl/bsync/lmk_bsync_soft.sv

@@ -222,9 +222,6 @@ package bsync_tb_pkg;
       sign = d.prompt < 0;
       if (glo && (d.first ? d.wipe : last_wipe) && (d.ms_in_bit + 19) % 20 >= 10) sign = !sign;
 
-      // symbols use the stage before this dump
-      if (stage == 3) result += cut(d, contiguous, cfg);
-
       // search
       if ((stage == 1 || stage == 2) && piece && last_piece && contiguous && sign != last_sign) begin
         if (search(d, cfg)) begin
@@ -232,6 +229,9 @@ package bsync_tb_pkg;
           if (cfg.auto_align && d.mode_hw) commit = 1;
         end
       end
+
+      // symbols, from the dump that declares the bit edge on
+      if (stage == 3) result += cut(d, contiguous, cfg);
 
       last_valid = 1;
       last_epoch = d.epoch;

@@ -10,9 +10,16 @@ module tb;
   localparam int RUN_MS = 4600;
   localparam int TICK_CYCLES = 40;
   localparam int BURST_FROM = 2700;  // earliest tick of the burst
-  localparam int HOLD_MS = 30;  // ticks after the burst without a record taken
   localparam longint WRAP = 64'h1_0000_0000;
   localparam longint SAMPLES_PER_MS = 40000;
+  localparam int QUEUE_RECORDS = 65;  // records the queue holds, the head included
+  localparam int FULL_HOLD_MS = 10;  // ticks the full queue is held
+  localparam int FILL_LIMIT_MS = 250;  // ticks after the burst to fill the queue
+  localparam int WRAP_SLOT = 47;  // commits across the epoch wrap
+  localparam int WRAP_EDGE = 6;  // 2^32 - 10 is a bit edge
+  localparam int HOLD_READY_SLOT = 40;  // re-armed while its commit waits for ready
+  localparam int HOLD_RSP_SLOT = 43;  // re-armed while its commit waits for its response
+  localparam int FILL_ONLY[12] = '{0, 1, 2, 4, 7, 9, 10, 11, 13, 14, 15, 16};
 
   logic clk;
   logic rst_n;
@@ -119,6 +126,13 @@ module tb;
   int rearm_records;  // records of slot 20 queued when it is re-armed
   tb_dump_t last_dump[NUM_SLOT];
   longint last_start[NUM_SLOT];
+  bit fill_slot[NUM_SLOT];  // GPS slots broken on purpose to fill the record queue
+  int full_tick;  // tick at which the queue held QUEUE_RECORDS records, -1 before
+  int wrap_commits;  // commits issued before the wrap for a target after it
+  bit ready_held;  // commit_ready is held low for HOLD_READY_SLOT
+  bit held_once[NUM_SLOT];
+  int ready_release_tick;
+  int rearm_in_flight;  // re-arms that found their commit before its handshake or response
 
   function automatic void fail(string text);
     $error("%s", text);
@@ -129,6 +143,10 @@ module tb;
   // Data bit j of a slot, from a hash so that every bit is fixed by the slot and generation
   function automatic int data_bit(int slot, int generation, longint j);
     longint h = (j + 7919 * setup[slot].data_slot + 104729 * generation + salt) * 2654435761;
+    // The wrap slot's data changes at every bit edge from one bit on, so its sixth edge count,
+    // which declares the edge, falls on the bit edge 10 epochs before the wrap.
+    longint first = (WRAP - 10 - WRAP_EDGE) / 20 - 6;
+    if (slot == WRAP_SLOT) return (j > first) ? int'((j - first) % 2) : 0;
     return int'((h >> 13) & 1);
   endfunction
 
@@ -327,6 +345,14 @@ module tb;
       dump_take <= 1'b1;
       r = model[list[i].slot].take(list[i], tcfg);
       if (r & 1) sync_expected++;
+      // The first commit of this slot finds ready low and waits through the slot's re-arm.
+      if (list[i].slot == HOLD_READY_SLOT && model[HOLD_READY_SLOT].commit == 1 &&
+          !held_once[HOLD_READY_SLOT]) begin
+        held_once[HOLD_READY_SLOT] = 1;
+        ready_held = 1;
+        ready_release_tick = tick + 4;
+        setup[HOLD_READY_SLOT].restart_ms = tick + 2;
+      end
       if (r & 2) sync_expected++;
       if (!list[i].status) last_dump[list[i].slot] = list[i];
       @(posedge clk);
@@ -336,28 +362,36 @@ module tb;
   endtask
 
   // COMMIT PORT
+  // A commit is checked against the model in its first cycle on the port, when the unit has
+  // issued it, and the scheduler's part starts at the handshake.
   int rsp_delay;
   bit rsp_pending;
   bit rsp_refused;
   int commit_slot;
+  int commit_generation;
+  bit commit_checked;
 
   always @(posedge clk) begin
     commit_rsp <= '0;
     if (rsp_pending && tick >= release_tick) begin
       if (rsp_delay == 0) begin
+        // The scheduler refuses a commit whose slot was re-armed since.
+        rsp_refused = setup[commit_slot].refuse ||
+                      (commit_generation != setup[commit_slot].generation);
         commit_rsp.valid   <= 1'b1;
         commit_rsp.refused <= rsp_refused;
         rsp_pending = 0;
-        model[commit_slot].commit = rsp_refused ? 4 : 3;
+        if (model[commit_slot].commit == 2) model[commit_slot].commit = rsp_refused ? 4 : 3;
         if (!rsp_refused) engine[commit_slot].pending = 1;
       end else begin
         rsp_delay--;
       end
     end
-    if (commit.valid && commit_ready) begin
+    if (commit.valid && !commit_checked) begin
       ctx_mode_t want;
       automatic int s = int'(commit.slot);
       automatic longint target = epoch_after(last_dump[s].epoch, commit.mode.target);
+      commit_checked = 1;
       commits[s]++;
       want = model[s].commit_mode(last_dump[s], tcfg);
       if (model[s].commit != 1)
@@ -377,14 +411,19 @@ module tb;
       if (mod20(target - setup[s].bit_edge) != 0)
         fail($sformatf("slot %0d: target %0d is not a bit edge", s, commit.mode.target));
       model[s].commit = 2;
-      commit_slot = s;
-      rsp_pending = 1;
-      rsp_delay = $urandom_range(0, 3);
-      rsp_refused = setup[s].refuse;
-      engine[s].update = commit.mode;
       if (target - last_dump[s].epoch >= 20) long_leads++;
+      if (last_dump[s].epoch < WRAP && target >= WRAP) wrap_commits++;
       $display("tick %0d: commit of slot %0d for epoch %0d, %0d after its dump", tick, s,
                commit.mode.target, target - last_dump[s].epoch);
+    end
+    if (commit.valid && commit_ready) begin
+      automatic int s = int'(commit.slot);
+      commit_checked = 0;
+      commit_slot = s;
+      commit_generation = int'(commit.generation);
+      rsp_pending = 1;
+      rsp_delay = $urandom_range(0, 3);
+      engine[s].update = commit.mode;
       // The first commit of the twin slots waits 18 ticks for its response, so the other twin
       // issues its commit from a dump one epoch before a bit edge.
       release_tick = 0;
@@ -392,8 +431,15 @@ module tb;
         pair_held = 1;
         release_tick = tick + 18;
       end
+      // This slot is re-armed while its first commit waits for its response.
+      if (s == HOLD_RSP_SLOT && !held_once[s]) begin
+        held_once[s] = 1;
+        release_tick = tick + 5;
+        setup[s].restart_ms = tick + 2;
+      end
     end
-    commit_ready <= ($urandom_range(0, 2) != 0);
+    if (ready_held && tick >= ready_release_tick) ready_held = 0;
+    commit_ready <= !ready_held && ($urandom_range(0, 2) != 0);
   end
 
   // RECORD SINK
@@ -504,9 +550,52 @@ module tb;
           if (j >= 83 || j == 0) clear = 0;
         end
       end
+      if (t <= 3260 && t + FILL_LIMIT_MS + FULL_HOLD_MS >= 3200) clear = 0;
+      if (t <= 4000 && t + FILL_LIMIT_MS + FULL_HOLD_MS >= 4000) clear = 0;
       if (clear) return t;
     end
     return -1;
+  endfunction
+
+  // FULL RECORD QUEUE
+  // After the burst the record sink stays stopped, and GPS slots are broken one dump at a time
+  // until exactly QUEUE_RECORDS records wait. A break of a slot whose batch holds symbols sends
+  // one record, and no batch reaches 32 symbols while the sink is stopped, so no other record
+  // comes. The queue is then held full for FULL_HOLD_MS ticks.
+  function automatic void fill_queue();
+    int waiting = 0;
+    int due = 0;
+    foreach (model[s]) waiting += model[s].expected.size();
+    foreach (burst_due[s]) begin
+      if (burst_due[s] && setup[s].active && !engine[s].stopped) due++;
+    end
+    if (full_tick < 0 && waiting == QUEUE_RECORDS && due == 0) begin
+      full_tick = tick;
+      held_records = waiting;
+      if (dut.rec_full !== 1'b1)
+        fail($sformatf("record queue not full with %0d records waiting", QUEUE_RECORDS));
+    end
+    if (full_tick >= 0) begin
+      if (tick >= full_tick + FULL_HOLD_MS) rec_hold = 0;
+      return;
+    end
+    if (waiting + due > QUEUE_RECORDS) begin
+      fail($sformatf("%0d records for a queue of %0d", waiting + due, QUEUE_RECORDS));
+      rec_hold = 0;
+      return;
+    end
+    if (tick >= burst_ms + FILL_LIMIT_MS) begin
+      fail($sformatf("the record queue holds only %0d records", waiting));
+      rec_hold = 0;
+      return;
+    end
+    if (tick <= burst_ms + 20) return;
+    foreach (fill_slot[s]) begin
+      if (waiting + due >= QUEUE_RECORDS) break;
+      if (!fill_slot[s] || burst_due[s] || model[s].batch.size() == 0) continue;
+      burst_due[s] = 1;
+      due++;
+    end
   endfunction
 
   // RESET IN TRAFFIC
@@ -604,6 +693,11 @@ module tb;
     release_tick = 0;
     pair_held = 0;
     long_leads = 0;
+    full_tick = -1;
+    wrap_commits = 0;
+    ready_held = 0;
+    ready_release_tick = 0;
+    rearm_in_flight = 0;
     tick = 0;
     rsp_pending = 0;
     if (load_mark() != 0) fail("the printed time-mark bits differ from the 1 + x^3 + x^5 sequence");
@@ -611,6 +705,8 @@ module tb;
       model[s] = new(s);
       setup[s].active = 0;
       commits[s] = 0;
+      fill_slot[s] = 0;
+      held_once[s] = 0;
     end
 
     tcfg.threshold_gps = 4;
@@ -679,6 +775,19 @@ module tb;
     setup[45].restart_ms = 1500;
     setup[45].noise = 400;
     setup[22].status_ms = 4000;
+    // Commits across the epoch wrap, and re-arms with a commit before its handshake and before
+    // its response
+    add_slot(WRAP_SLOT, 0, 900, 9, WRAP_EDGE, 1, 0, 0);
+    setup[WRAP_SLOT].bit_edge = WRAP_EDGE;
+    setup[WRAP_SLOT].noise = 60;
+    arm(WRAP_SLOT, WRAP - 1500);
+    add_slot(HOLD_READY_SLOT, 0, -900, 15, 8, 1, 0, 0);
+    add_slot(HOLD_RSP_SLOT, 0, 900, 2, 17, 1, 0, 0);
+    // Further GPS slots, to fill the record queue
+    foreach (FILL_ONLY[i]) begin
+      add_slot(FILL_ONLY[i], 0, (i % 2) ? -900 : 900, (3 * i) % 20, (7 * i + 1) % 20, i % 2, 0, 0);
+    end
+    foreach (setup[s]) fill_slot[s] = setup[s].active && !setup[s].glo && s != 20 && s != 22;
     burst_ms = pick_burst();
     if (burst_ms < 0) fail("no tick for the burst");
     setup[20].restart_ms = burst_ms + 21;
@@ -701,12 +810,7 @@ module tb;
         rec_hold = 1;
         foreach (burst_due[s]) burst_due[s] = 1;
       end
-      if (tick == burst_ms + HOLD_MS) begin
-        foreach (model[s]) held_records += model[s].expected.size();
-        if (held_records < 12)
-          fail($sformatf("only %0d records waited through the hold", held_records));
-        rec_hold = 0;
-      end
+      if (rec_hold) fill_queue();
       burst.delete();
       late.delete();
       for (int s = 0; s < NUM_SLOT; s++) begin
@@ -714,6 +818,8 @@ module tb;
         if (tick == setup[s].restart_ms && tick != 0) begin
           tb_dump_t stale;
           if (s == 20) rearm_records = model[s].expected.size();
+          if (s == HOLD_READY_SLOT && commit.valid && int'(commit.slot) == s) rearm_in_flight++;
+          if (s == HOLD_RSP_SLOT && rsp_pending && commit_slot == s) rearm_in_flight++;
           stale = last_dump[s];
           setup[s].generation++;
           setup[s].frame = (setup[s].frame + 6) % 20;
@@ -743,10 +849,11 @@ module tb;
           host_update(s);
         end
         if (engine_step(s, d)) begin
-          // Slot 22 loses a dump now and then, and slot 8 sees integrations with skipped samples.
-          if (s == 22 && $urandom_range(0, 49) == 0) continue;
-          if (s == 3 && tick < 1000 && $urandom_range(0, 19) == 0) continue;
-          if (s == 8 && $urandom_range(0, 59) == 0) d.invalid = 1;
+          // Slots 22 and 3 lose a dump now and then, but never the first, and slot 8 sees
+          // integrations with skipped samples.
+          if (s == 22 && !d.first && !rec_hold && $urandom_range(0, 49) == 0) continue;
+          if (s == 3 && !d.first && tick < 1000 && $urandom_range(0, 19) == 0) continue;
+          if (s == 8 && !rec_hold && $urandom_range(0, 59) == 0) d.invalid = 1;
           if (burst_due[s]) d.invalid = 1;
           burst_due[s] = 0;
           burst.push_back(d);
@@ -767,6 +874,10 @@ module tb;
         foreach (setup[s]) begin
           if (setup[s].active) check_registers(s);
         end
+      end
+      // Commit state after a re-arm with the commit in flight, once the response has come
+      foreach (held_once[s]) begin
+        if (held_once[s] && tick == setup[s].restart_ms + 8) check_registers(s);
       end
       if (sync_seen != sync_expected) begin
         fail($sformatf("tick %0d: %0d SYNC pulses, expected %0d", tick, sync_seen, sync_expected));
@@ -793,7 +904,9 @@ module tb;
     // Truth of the searches and time marks
     foreach (setup[s]) begin
       if (!setup[s].active) continue;
-      if (model[s].stage != 3 && s != 22) fail($sformatf("slot %0d: no bit sync", s));
+      if (model[s].stage != 3 && s != 22)
+        fail($sformatf("slot %0d: no bit sync, best %0d, second %0d", s, model[s].best,
+                       model[s].second));
     end
     foreach (setup[s]) begin
       if (!setup[s].active || s == 22) continue;
@@ -851,14 +964,22 @@ module tb;
     if (commits[5] != 1 || commits[6] != 1) fail("twin slots: one commit each expected");
     if (model[5].sync_epoch != model[6].sync_epoch) fail("twin slots did not synchronize together");
     if (long_leads == 0) fail("no commit was issued one epoch or less before a bit edge");
+    if (wrap_commits == 0 || commits[WRAP_SLOT] != 1)
+      fail($sformatf("slot %0d: no commit across the epoch wrap", WRAP_SLOT));
+    if (rearm_in_flight != 2 || commits[HOLD_READY_SLOT] != 2 || commits[HOLD_RSP_SLOT] != 2 ||
+        model[HOLD_READY_SLOT].commit != 3 || model[HOLD_RSP_SLOT].commit != 3)
+      fail($sformatf("re-arms with a commit in flight: %0d of 2 seen", rearm_in_flight));
+    if (full_tick < 0) fail("the record queue was never full");
     if (symbol_checks < 1000) fail($sformatf("only %0d symbols checked", symbol_checks));
 
     $display("records %0d, symbols checked %0d, SYNC pulses %0d, sync epochs: 3 at %0d, 17 at %0d",
              records_seen, symbol_checks, sync_seen, model[3].sync_epoch, model[17].sync_epoch);
     $display(
-        "records held at once %0d, of slot 20 at its re-arm %0d, sync epochs: 38 at %0d, 44 at %0d, 12 at %0d, 27 at %0d",
+        "records held at once %0d, of slot 20 at its re-arm %0d, sync epochs: 38 at %0d, 44 at %0d, 12 at %0d, 27 at %0d, %0d at %0d",
         held_records, rearm_records, model[38].sync_epoch, model[44].sync_epoch,
-        model[12].sync_epoch, model[27].sync_epoch);
+        model[12].sync_epoch, model[27].sync_epoch, WRAP_SLOT, model[WRAP_SLOT].sync_epoch);
+    $display("queue full at tick %0d, burst at %0d, commits across the wrap %0d", full_tick,
+             burst_ms, wrap_commits);
 
     reset_in_traffic();
     if (errors == 0) $display("TEST PASSED: unit_bsync");
