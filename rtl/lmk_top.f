@@ -67,6 +67,7 @@ rtl/loop/lmk_loop_core.sv
 rtl/loop/lmk_loop.sv
 rtl/bsync/lmk_bsync_pkg.sv
 rtl/bsync/lmk_bsync_fifo.sv
+rtl/bsync/lmk_bsync_intake.sv
 rtl/bsync/lmk_bsync_search.sv
 rtl/bsync/lmk_bsync_piece.sv
 rtl/bsync/lmk_bsync_soft.sv
