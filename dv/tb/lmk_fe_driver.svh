@@ -15,9 +15,13 @@ class lmk_fe_driver;
   int               late_antenna = -1;   // lags the others by a cycle, never the master antenna
   int unsigned      stuck_cycles;        // hold the next strobe high this many cycles
 
-  // Input samples are counted from the first master strobe in a cycle at least this many cycles
-  // after rst_n rises, which covers the reset synchronizer of the top.
+  // Input samples are counted from the first master strobe at the pins in a cycle at least this
+  // many cycles after rst_n rises, which covers the reset synchronizer of the top.
   int unsigned      reset_latency = 2;
+
+  // The top registers the front-end pins, so every unit sees a strobe this many cycles after the
+  // pin, and listeners get the cycle of the registered strobe.
+  int unsigned      pin_delay = 1;
 
   longint unsigned  strobes;             // master strobes since reset
   longint unsigned  strobes_total;       // master strobes since time 0
@@ -91,7 +95,7 @@ class lmk_fe_driver;
           tb.fe_q[a] <= q[a];
         end
         if (counted) begin
-          foreach (listeners[l]) listeners[l].on_strobe(tb.cycle + 1, strobes, valid, i, q);
+          foreach (listeners[l]) listeners[l].on_strobe(tb.cycle + 1 + pin_delay, strobes, valid, i, q);
           strobes++;
         end
       end
