@@ -54,8 +54,8 @@ class lmk_model_track;
   lmk_model_tic_state_t tics[$];
   int               open_round;        // first round with phases left to process
 
-  // Cycles from a front-end pin to the front end's strobe input. The top level may register the
-  // inputs, which shifts every round and so the copy cycle seen from the testbench.
+  // Cycles from the strobe cycle that the listener reports to the front end's strobe input. The
+  // driver already reports the registered strobe of the top, so this stays 0.
   int unsigned      input_delay = 0;
 
   longint unsigned  now;
@@ -79,6 +79,7 @@ class lmk_model_track;
   lmk_model_bsync   bsync;
   int unsigned      loop_dump_cycles = 73;  // LOOP_DUMP_CYCLES
   int unsigned      loop_commit_cycles = 74; // LOOP_COMMIT_CYCLES
+  int unsigned      commit_grant_cycles = 1;  // from a commit offered to a free port to its ready
   int unsigned      commit_answer_cycles = 4; // from a commit taken to its response
   int unsigned      bsync_latency = 16;     // cycles from a dump to its mode commit
   longint unsigned  loop_free;              // cycle the loops finish the dumps taken so far
@@ -569,9 +570,10 @@ class lmk_model_track;
     loop.written = loop_free;
     if (loop.take(dump, rate_a, rate_b))
       queue_commit(slot.index, 1, dump.generation, rate_a, rate_b, '0,
-                   loop_free - loop_dump_cycles + loop_commit_cycles + commit_answer_cycles);
+                   loop_free - loop_dump_cycles + loop_commit_cycles + commit_grant_cycles +
+                   commit_answer_cycles);
     if (bsync.take(dump, phase_id, mode)) queue_commit(slot.index, 0, dump.generation, '0, '0, mode,
-                                                       done + bsync_latency);
+                                                       done + bsync_latency + commit_grant_cycles);
   endfunction
 
   // Clone event from the scheduler, once the target's words are written
