@@ -32,7 +32,10 @@ export PRE_GLOBAL_PLACE_TCL = $(LMK_PNR_DIR)/data_pins_only.tcl
 # FIGURES
 export POST_FINAL_REPORT_TCL = $(LMK_PNR_DIR)/figures.tcl
 
-# Fill cells alone, because the decap cells break rule M1.b of the kit's DRC deck.
+# FILL
+# Fill cells alone, because the decap cells break rule M1.b of the PDK's DRC deck. Metal fill meets
+# the deck's density rules.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL = 1
 
 export NUM_CORES ?= 4
