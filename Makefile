@@ -78,9 +78,11 @@ acq-targets:
 # LOOP TARGETS
 # Full-length closed-loop campaigns of the tracking-loop targets around the lmk_loop RTL, and the
 # fixed-point bounds. Each run prints its figure with its target on a line that starts with FIGURE.
+# The campaigns run LMK_JOBS at a time, the shortest first.
 LOOP_BUILD := $(or $(LMK_BUILD),build/test)
 LOOP_UNIT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
-LOOP_CAMPAIGNS := noiseless sigma step slip queue
+LOOP_CAMPAIGNS := queue pullin cn0 sigma step slip noiseless
+LOOP_JOBS := $(or $(LMK_JOBS),1)
 
 .PHONY: loop-targets
 
@@ -88,9 +90,8 @@ loop-targets:
 	@mkdir -p $(LOOP_BUILD)/unit_loop_closed_long
 	verilator $(LOOP_UNIT_FLAGS) --top-module tb_loop_closed --Mdir $(LOOP_BUILD)/unit_loop_closed_long -o sim -f dv/unit/loop_closed/loop_closed.f > $(LOOP_BUILD)/unit_loop_closed_long/build.log 2>&1
 	status=0; \
-	for campaign in $(LOOP_CAMPAIGNS); do \
-	  $(LOOP_BUILD)/unit_loop_closed_long/sim +FULL +ONLY=$$campaign +SEED=$(SEED) > $(LOOP_BUILD)/loop_$${campaign}_full.log 2>&1 || status=1; \
-	done; \
+	printf '%s\n' $(LOOP_CAMPAIGNS) | xargs -P $(LOOP_JOBS) -I{} sh -c \
+	  '$(LOOP_BUILD)/unit_loop_closed_long/sim +FULL +ONLY={} +SEED=$(SEED) > $(LOOP_BUILD)/loop_{}_full.log 2>&1' || status=1; \
 	$(PYTHON) dv/py/loop_bounds.py > $(LOOP_BUILD)/loop_bounds.log 2>&1 || status=1; \
 	$(PYTHON) scripts/run_tests.py --list dv/tests/loop_targets.txt --sim-run "$(SIM_RUN)" || status=1; \
 	grep -h '^FIGURE' $(foreach campaign,$(LOOP_CAMPAIGNS),$(LOOP_BUILD)/loop_$(campaign)_full.log) $(LOOP_BUILD)/loop_bounds.log \
@@ -211,5 +212,10 @@ endif
 	done
 
 # PDK DRC
+# DRC_DESIGN=lmk_corr checks the engine macro of the hardened flow alone.
+DRC_DESIGN ?= $(PNR_TOP)
+DRC_CORES  ?= 4
+
 drc:
-	$(PYTHON) syn/pnr/drc.py $(call PNR_DIR,results,$(PNR_TOP))/6_final.gds $(PNR_BUILD)/drc_$(PNR_FLOW)
+	$(PYTHON) syn/pnr/drc.py $(call PNR_DIR,results,$(DRC_DESIGN))/6_final.gds \
+	  $(PNR_BUILD)/drc_$(DRC_DESIGN) --cores $(DRC_CORES)
