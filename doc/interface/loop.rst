@@ -507,8 +507,8 @@ On any other dump whose n differs from NL, x_C = PC and x_D = PD, which hold the
 The unnormalized prompt stays below 2^26 in magnitude, so every x stays below 2^54 in magnitude.
 
 The initializing dump and the PRIME dump, which still see the phase from before the first step, set PI = x_I, PQ = x_Q, PC = x_C, PD = x_D and V = 0.
-A TRACK dump averages each of the four as P = P + ((x - P) >>> V) and then sets V = min(V + 1, 4).
-The first TRACK dump, the first with the carrier step applied, therefore replaces all four, and the weight halves per dump down to the steady 1/16.
+A TRACK dump averages each of the four as P = P + ((x - P) >>> W) and then sets V = min(V + 1, 4), with W = V, except that PC and PD take W = 5 when V is 4.
+The first TRACK dump, the first with the carrier step applied, therefore replaces all four, and the weight halves per dump down to the steady 1/16 of the lock detector and 1/32 of C/N0.
 C/N0 is zero if PC <= 0 or PD = 0, and otherwise
 
 L = LOG(PC) - LOG(PD) + LT(n), CN0 = clamp of (3083 L) >>> 10 to 0 to 65535, in 2^-8 dB-Hz.
@@ -521,7 +521,7 @@ LT(n) = round(256 log2(1000 / n)) for the actual length n from 1 to 20 (a length
 This is a narrowband-wideband power ratio over a span of two dumps.
 For a prompt of amplitude A with noise of variance sigma^2 in each component, PC tends to A^2 because the noise of two dumps is independent, and PD to 2 sigma^2, because the signal cancels in the change.
 Then PC / PD = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
-The noise is taken from the change rather than from the power less the correlation, because the signal's share of each power then cancels dump by dump, and an average of 16 dumps cannot remove it at high C/N0 T.
+The noise is taken from the change rather than from the power less the correlation, because the signal's share of each power then cancels dump by dump, which an average over a few tens of dumps cannot do at high C/N0 T.
 Noise alone gives the signed correlation a mean of zero, so the reading stays far below every threshold, and at 25 dB-Hz and 1 ms (C/N0 T = 0.32) the estimate has no bias.
 The signed correlation loses the pairs across a data or meander transition: with a fraction p of such pairs, PC falls to (1 - 2 p) A^2 and PD rises by 2 p A^2.
 Above C/N0 T = 2 the sign of a single pair is clear, so the sign is taken from the pair there, and it is always taken at 5 ms and more, where the integrations are bit-aligned and up to half of the pairs cross a transition.
