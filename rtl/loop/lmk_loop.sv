@@ -53,6 +53,7 @@ module lmk_loop
   logic        [SLOT_W-1:0] core_addr;
   loop_state_t              core_wdata;
   loop_state_t              state_rdata;
+  logic                     core_ready;
   logic                     refused;
   logic        [SLOT_W-1:0] refused_slot;
   logic                     lost;
@@ -72,6 +73,7 @@ module lmk_loop
       .ram_wdata_o     (core_wdata),
       .ram_rdata_i     (state_rdata),
       .init_done_o     (init_done_o),
+      .host_ready_o    (core_ready),
       .commit_o        (commit_o),
       .commit_ready_i  (commit_ready_i),
       .commit_rsp_i    (commit_rsp_i),
@@ -81,7 +83,19 @@ module lmk_loop
       .lock_lost_slot_o(lost_slot)
   );
 
-  assign lock_lost_o = lost;
+  // LOSS PULSE
+  // The port pulse follows the state write-back by one cycle, so it leaves a register.
+  logic lock_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_lost_q <= 1'b0;
+    end else begin
+      lock_lost_q <= lost;
+    end
+  end
+
+  assign lock_lost_o = lock_lost_q;
 
   // STATE RAM
   // Window reads take the port in cycles the core leaves free.
@@ -91,7 +105,7 @@ module lmk_loop
   logic [ SLOT_W-1:0] ram_addr;
   logic [STATE_W-1:0] ram_rdata;
 
-  assign reg_req_ready_o = init_done_o && !core_req;
+  assign reg_req_ready_o = core_ready;
   assign host_take = reg_req_i.valid && reg_req_ready_o;
   assign ram_req = core_req || host_take;
   assign ram_we = core_req && core_we;
@@ -207,6 +221,7 @@ module lmk_loop
   `LMK_ASSERT(WindowSlotInRange, host_take |-> reg_req_i.slot < SLOT_W'(NUM_SLOT), clk_i, rst_ni)
   `LMK_ASSERT(CoreSlotInRange, core_req |-> core_addr < SLOT_W'(NUM_SLOT), clk_i, rst_ni)
   `LMK_ASSERT(NoRequestBeforeInit, reg_req_ready_o |-> init_done_o, clk_i, rst_ni)
+  `LMK_ASSERT(WindowAndCoreApart, host_take |-> !core_req, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(WindowResponseKnown, reg_rsp_o.valid, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(LockLostKnown, lock_lost_o, clk_i, rst_ni)
 

@@ -24,6 +24,7 @@ module lmk_loop_core
     output loop_state_t              ram_wdata_o,
     input  loop_state_t              ram_rdata_i,
     output logic                     init_done_o,
+    output logic                     host_ready_o,  // the port is free for the window next cycle
 
     // Commit
     output rate_commit_t              commit_o,
@@ -40,9 +41,7 @@ module lmk_loop_core
   `include "lmk_assert.svh"
 
   localparam int unsigned LAST_CYCLE = 72;
-  localparam int unsigned TAP_E = 0;
   localparam int unsigned TAP_P = 1;
-  localparam int unsigned TAP_L = 2;
 
   typedef enum logic [1:0] {
     JOB_CLEAR = 2'd0,
@@ -76,17 +75,21 @@ module lmk_loop_core
   assign dump_job = job_q == JOB_DUMP;
 
   // JOB CONTROL
+  logic init_done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_q        <= JOB_CLEAR;
       cycle_q      <= '0;
       clear_slot_q <= '0;
+      init_done_q  <= 1'b0;
     end else begin
       unique case (job_q)
         JOB_CLEAR: begin
           clear_slot_q <= clear_slot_q + 1'b1;
           if (clear_slot_q == SLOT_W'(NUM_SLOT - 1)) begin
-            job_q <= JOB_IDLE;
+            job_q       <= JOB_IDLE;
+            init_done_q <= 1'b1;
           end
         end
         JOB_IDLE: begin
@@ -117,7 +120,7 @@ module lmk_loop_core
 
   // The pop is cycle 0 of a dump job, taken in the idle cycle that starts it.
   assign queue_pop_o = (job_q == JOB_IDLE) && !clone_pending && !queue_empty_i;
-  assign init_done_o = job_q != JOB_CLEAR;
+  assign init_done_o = init_done_q;
 
   // CLONE EVENTS
   // Two entries, served in order of arrival. The scheduler runs one clone at a time, and each
@@ -302,10 +305,6 @@ module lmk_loop_core
   );
 
   // PIPELINE REGISTERS
-  logic signed [      MUL_W-1:0] cross_part_q;
-  logic signed [      MUL_W-1:0] cross_q;
-  logic signed [      MUL_W-1:0] dot_part_q;
-  logic signed [      MUL_W-1:0] dot_q;
   logic signed [    ANGLE_W-1:0] angle_q;
   logic signed [CORDIC_XY_W-1:0] mag_early_q;
   logic signed [CORDIC_XY_W-1:0] mag_late_q;
@@ -318,11 +317,11 @@ module lmk_loop_core
   // LOCK AND FILTER RESULTS
   logic        [    POWER_W-1:0] power_i_avg;
   logic        [    POWER_W-1:0] power_q_avg;
-  logic        [    POWER_W-1:0] power_total_avg;
   logic        [    POWER_W-1:0] power_diff_avg;
-  logic signed [      MUL_W-1:0] magnitude;
-  logic signed [      MUL_W-1:0] mag_diff;
-  logic        [    MAG_L_W-1:0] mag;
+  logic signed [      MUL_W-1:0] change_i;
+  logic signed [      MUL_W-1:0] change_q;
+  logic        [    POWER_W-1:0] power_corr_avg;
+  logic                          high_snr;
   logic                          phase_lock;
   logic                          power_lock;
   logic signed [        LOG_W:0] log_ratio;
@@ -330,6 +329,7 @@ module lmk_loop_core
   logic        [    TIMER_W-1:0] timer;
   logic                          lost;
   logic                          lost_event;
+  logic                          pulled;
   logic signed [     STEP_W-1:0] step_q;
   logic signed [    INTEG_W-1:0] freq_out;
   logic signed [    INTEG_W-1:0] accel_out;
@@ -343,139 +343,43 @@ module lmk_loop_core
   logic signed [ CODE_INT_W-1:0] code_int;
   logic        [AVG_COUNT_W-1:0] avg_count;
 
-  // OPERAND SELECTION
-  logic signed [      MUL_W-1:0] prev_i;
-  logic signed [      MUL_W-1:0] prev_q;
-  logic signed [      MUL_W-1:0] prompt_i;
-  logic signed [      MUL_W-1:0] prompt_q;
+  // OPERANDS AND PROMPT PRODUCTS
+  logic signed [MUL_W-1:0] dot_q;
 
-  assign prev_i   = MUL_W'(state_q.prev_i);
-  assign prev_q   = MUL_W'(state_q.prev_q);
-  assign prompt_i = MUL_W'($signed(norm_i[TAP_P]));
-  assign prompt_q = MUL_W'($signed(norm_q[TAP_P]));
-
-  always_comb begin
-    mul_valid = dump_job;
-    mul_a = '0;
-    mul_b = '0;
-    unique case (cycle_q)
-      JOB_CYCLE_W'(5): begin
-        mul_a = prev_i;
-        mul_b = prompt_q;
-      end
-      JOB_CYCLE_W'(6): begin
-        mul_a = prev_q;
-        mul_b = prompt_i;
-      end
-      JOB_CYCLE_W'(7): begin
-        mul_a = prev_i;
-        mul_b = prompt_i;
-      end
-      JOB_CYCLE_W'(8): begin
-        mul_a = prev_q;
-        mul_b = prompt_q;
-      end
-      JOB_CYCLE_W'(9): begin
-        mul_a = prompt_i;
-        mul_b = prompt_i;
-      end
-      JOB_CYCLE_W'(10): begin
-        mul_a = prompt_q;
-        mul_b = prompt_q;
-      end
-      JOB_CYCLE_W'(24): begin
-        mul_a = MUL_W'({1'b0, profile.pll_k[0]});
-        mul_b = MUL_W'(pll_disc_q);
-      end
-      JOB_CYCLE_W'(25): begin
-        mul_a = MUL_W'({1'b0, profile.pll_k[1]});
-        mul_b = MUL_W'(pll_disc_q);
-      end
-      JOB_CYCLE_W'(26): begin
-        mul_a = MUL_W'({1'b0, profile.pll_k[2]});
-        mul_b = MUL_W'(pll_disc_q);
-      end
-      JOB_CYCLE_W'(28): begin
-        mul_a = magnitude;
-        mul_b = magnitude;
-      end
-      JOB_CYCLE_W'(29): begin
-        mul_a = mag_diff;
-        mul_b = mag_diff;
-      end
-      JOB_CYCLE_W'(31): begin
-        mul_a = MUL_W'({1'b0, profile.fll_k[0]});
-        mul_b = MUL_W'(fll_disc_q);
-      end
-      JOB_CYCLE_W'(32): begin
-        mul_a = MUL_W'({1'b0, profile.fll_k[1]});
-        mul_b = MUL_W'(fll_disc_q);
-      end
-      JOB_CYCLE_W'(42): begin
-        mul_a = MUL_W'({1'b0, aid_ratio(entry_q.band, entry_q.fdma)});
-        mul_b = MUL_W'(delta);
-      end
-      JOB_CYCLE_W'(44): begin
-        mul_a = MUL_W'(log_ratio);
-        mul_b = MUL_W'(DB_PER_LOG2);
-      end
-      JOB_CYCLE_W'(61): begin
-        mul_a = MUL_W'({1'b0, profile.dll_k});
-        mul_b = MUL_W'(dll_disc_q);
-      end
-      JOB_CYCLE_W'(67): begin
-        mul_a = MUL_W'({1'b0, code_frac});
-        mul_b = MUL_W'({1'b0, samples});
-      end
-      default: mul_valid = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    cordic_valid = dump_job;
-    cordic_rotate = 1'b0;
-    cordic_x = '0;
-    cordic_y = '0;
-    cordic_z = '0;
-    unique case (cycle_q)
-      JOB_CYCLE_W'(5): begin
-        cordic_x = CORDIC_XY_W'($signed(norm_i[TAP_P])) <<< 2;
-        cordic_y = CORDIC_XY_W'($signed(norm_q[TAP_P])) <<< 2;
-      end
-      JOB_CYCLE_W'(6): begin
-        cordic_x = CORDIC_XY_W'($signed(norm_i[TAP_E])) <<< 2;
-        cordic_y = CORDIC_XY_W'($signed(norm_q[TAP_E])) <<< 2;
-      end
-      JOB_CYCLE_W'(7): begin
-        cordic_x = CORDIC_XY_W'($signed(norm_i[TAP_L])) <<< 2;
-        cordic_y = CORDIC_XY_W'($signed(norm_q[TAP_L])) <<< 2;
-      end
-      JOB_CYCLE_W'(13): begin
-        cordic_x = CORDIC_XY_W'(dot_q >>> 14);
-        cordic_y = CORDIC_XY_W'(cross_q >>> 14);
-      end
-      JOB_CYCLE_W'(25): begin
-        cordic_x = mag_early_q >>> 2;
-        cordic_y = mag_late_q >>> 2;
-      end
-      JOB_CYCLE_W'(43): begin
-        cordic_rotate = 1'b1;
-        cordic_x = CORDIC_XY_W'(ROT_INPUT);
-        cordic_z = (theta_q <<< 1) - CORDIC_Z_W'(QUARTER);
-      end
-      default: cordic_valid = 1'b0;
-    endcase
-  end
-
-  // PROMPT PRODUCTS
-  always_ff @(posedge clk_i) begin
-    if (dump_job) begin
-      if (at(cycle_q, 9)) cross_part_q <= MUL_W'(product);
-      if (at(cycle_q, 10)) cross_q <= cross_part_q - MUL_W'(product);
-      if (at(cycle_q, 11)) dot_part_q <= MUL_W'(product);
-      if (at(cycle_q, 12)) dot_q <= dot_part_q + MUL_W'(product);
-    end
-  end
+  lmk_loop_operands u_operands (
+      .clk_i          (clk_i),
+      .active_i       (dump_job),
+      .cycle_i        (cycle_q),
+      .profile_i      (profile),
+      .band_i         (entry_q.band),
+      .fdma_i         (entry_q.fdma),
+      .prev_i_i       (state_q.prev_i),
+      .prev_q_i       (state_q.prev_q),
+      .norm_i_i       (norm_i),
+      .norm_q_i       (norm_q),
+      .product_i      (product),
+      .pll_disc_i     (pll_disc_q),
+      .fll_disc_i     (fll_disc_q),
+      .dll_disc_i     (dll_disc_q),
+      .mag_early_i    (mag_early_q),
+      .mag_late_i     (mag_late_q),
+      .theta_i        (theta_q),
+      .delta_i        (delta),
+      .log_ratio_i    (log_ratio),
+      .code_frac_i    (code_frac),
+      .samples_i      (samples),
+      .change_i_i     (change_i),
+      .change_q_i     (change_q),
+      .mul_valid_o    (mul_valid),
+      .mul_a_o        (mul_a),
+      .mul_b_o        (mul_b),
+      .cordic_valid_o (cordic_valid),
+      .cordic_rotate_o(cordic_rotate),
+      .cordic_x_o     (cordic_x),
+      .cordic_y_o     (cordic_y),
+      .cordic_z_o     (cordic_z),
+      .dot_o          (dot_q)
+  );
 
   // LOCK DETECTORS AND C/N0
   lmk_loop_lock u_lock (
@@ -483,37 +387,45 @@ module lmk_loop_core
       .active_i        (dump_job),
       .cycle_i         (cycle_q),
       .product_i       (product),
-      .cordic_x_i      (cordic_x_out[CORDIC_XY_W-2:0]),
+      .dot_i           (dot_q),
+      .prompt_i_i      (norm_i[TAP_P]),
+      .prompt_q_i      (norm_q[TAP_P]),
+      .prev_i_i        (state_q.prev_i),
+      .prev_q_i        (state_q.prev_q),
       .prompt_shift_i  (prompt_shift),
+      .shift_last_i    (state_q.shift_last),
       .init_i          (init_q),
       .seed_i          (seed_q),
       .int_len_i       (length_q),
       .power_i_i       (state_q.power_i),
       .power_q_i       (state_q.power_q),
-      .power_total_i   (state_q.power_total),
       .power_diff_i    (state_q.power_diff),
+      .power_corr_i    (state_q.power_corr),
+      .high_snr_i      (state_q.high_snr),
       .avg_count_i     (state_q.avg_count),
-      .mag_last_i      (state_q.mag_last),
       .len_last_i      (state_q.len_last),
       .timer_i         (state_q.timer),
       .lost_i          (state_q.lost),
+      .pulled_i        (state_q.pulled),
+      .locked_i        (state_q.phase_lock && state_q.power_lock),
       .lock_threshold_i(profile.lock_threshold),
       .loss_time_i     (profile.loss_time),
       .log_ratio_o     (log_ratio),
-      .magnitude_o     (magnitude),
-      .mag_diff_o      (mag_diff),
-      .mag_o           (mag),
+      .change_i_o      (change_i),
+      .change_q_o      (change_q),
       .power_i_o       (power_i_avg),
       .power_q_o       (power_q_avg),
-      .power_total_o   (power_total_avg),
       .power_diff_o    (power_diff_avg),
+      .power_corr_o    (power_corr_avg),
+      .high_snr_o      (high_snr),
       .avg_count_o     (avg_count),
       .phase_lock_o    (phase_lock),
       .power_lock_o    (power_lock),
       .cn0_o           (cn0),
       .timer_o         (timer),
       .lost_o          (lost),
-      .lost_event_o    (lost_event)
+      .lost_event_o    (lost_event),
+      .pulled_o        (pulled)
   );
 
   // DISCRIMINATORS
@@ -540,8 +452,20 @@ module lmk_loop_core
         pll_disc_q <= (PLL_DISC_W'(amb) <<< 19) + PLL_DISC_W'(angle_q);
       end
       if (at(cycle_q, 24)) mag_late_q <= cordic_x_out;
+      // Four-quadrant angle in 1 ms pull-in, for an error of an eighth cycle or more in this
+      // reading and the last
       if (at(cycle_q, 30)) begin
-        fll_disc_q <= FLL_DISC_W'(cordic_z_out) + (FLL_DISC_W'(state_q.step_before) <<< 4);
+        logic signed [FLL_DISC_W-1:0] angle;
+        logic                         wide;
+        logic                         wide_before;
+        angle = FLL_DISC_W'(cordic_z_out);
+        wide = (angle >= FLL_DISC_W'(EIGHTH)) || (angle <= -FLL_DISC_W'(EIGHTH));
+        wide_before = (state_q.fll_disc >= FLL_DISC_W'(EIGHTH))
+                   || (state_q.fll_disc <= -FLL_DISC_W'(EIGHTH));
+        if ((length_q == LEN_W'(1)) && !state_q.pulled && dot_q[MUL_W-1] && wide && wide_before) begin
+          angle = (angle > 0) ? angle - FLL_DISC_W'(HALF) : angle + FLL_DISC_W'(HALF);
+        end
+        fll_disc_q <= angle + (FLL_DISC_W'(state_q.step_before) <<< 4);
       end
       if (at(cycle_q, 42)) theta_q <= cordic_z_out;
       if (at(cycle_q, 60)) dll_disc_q <= pair_zero ? '0 : -DLL_DISC_W'(cordic_y_out);
@@ -549,13 +473,19 @@ module lmk_loop_core
   end
 
   // FILTERS
+  // At 1 ms the FLL hands the carrier to the PLL for good once the slot has locked, because its
+  // noise there is far above the PLL's and the phase-lock flag flickers at 35 dB-Hz.
+  logic fll_on;
+
+  assign fll_on = profile.fll && !((length_q == LEN_W'(1)) && state_q.pulled);
+
   lmk_loop_filter u_filter (
       .clk_i        (clk_i),
       .active_i     (dump_job),
       .cycle_i      (cycle_q),
       .product_i    (product),
       .third_order_i(profile.pll_order == 2'd3),
-      .fll_i        (profile.fll),
+      .fll_i        (fll_on),
       .init_i       (init_q),
       .from_clone_i (from_clone_q),
       .run_i        (run_filters_q),
@@ -628,9 +558,10 @@ module lmk_loop_core
       next_state.step_before = init_q ? '0 : state_q.step_last;
       next_state.power_i = power_i_avg;
       next_state.power_q = power_q_avg;
-      next_state.power_total = power_total_avg;
       next_state.power_diff = power_diff_avg;
-      next_state.mag_last = mag;
+      next_state.power_corr = power_corr_avg;
+      next_state.high_snr = high_snr;
+      next_state.shift_last = prompt_shift;
       next_state.len_last = length_q;
       next_state.avg_count = avg_count;
       next_state.epoch_low = EPOCH_LOW_W'(entry_q.epoch);
@@ -639,6 +570,7 @@ module lmk_loop_core
       next_state.phase_lock = init_q ? 1'b0 : phase_lock;
       next_state.power_lock = init_q ? 1'b0 : power_lock;
       next_state.lost = init_q ? 1'b0 : lost;
+      next_state.pulled = init_q ? 1'b0 : pulled;
       next_state.timer = init_q ? '0 : timer;
       next_state.cn0 = cn0;
       next_state.pll_disc = init_q ? PLL_DISC_W'(angle_q) : pll_disc_q;
@@ -691,6 +623,34 @@ module lmk_loop_core
   assign refused_slot_o = commit_slot_q;
   assign lock_lost_o = finish && accept_q && write_state && measure_q && !init_q && lost_event;
   assign lock_lost_slot_o = entry_q.slot;
+
+
+  // WINDOW ACCESS
+  // The ready for the slot window is registered, so it is low in every cycle in which the core may
+  // take the state port: the read of a dump or clone, the write of a clone and a dump's last cycle,
+  // which a dump that waits for a commit response holds.
+  logic host_ready_q;
+  logic port_next;
+
+  always_comb begin
+    port_next = 1'b0;
+    unique case (job_q)
+      JOB_CLEAR: port_next = clear_slot_q != SLOT_W'(NUM_SLOT - 1);
+      JOB_IDLE:  port_next = clone_pending || !queue_empty_i;
+      JOB_DUMP:  port_next = at(cycle_q, LAST_CYCLE - 1) || stall;
+      default:   port_next = at(cycle_q, 1);
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_ready_q <= 1'b0;
+    end else begin
+      host_ready_q <= !port_next;
+    end
+  end
+
+  assign host_ready_o = host_ready_q;
 
   // STATE RAM PORT
   always_comb begin
@@ -759,5 +719,6 @@ module lmk_loop_core
                                 ) |-> (cordic_y_out < 20'sd33000) && (cordic_y_out > -20'sd33000),
               clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(CommitValidKnown, commit_o.valid, clk_i, rst_ni)
+  `LMK_ASSERT(HostReadyPortFree, host_ready_q |-> !ram_req_o, clk_i, rst_ni)
 
 endmodule

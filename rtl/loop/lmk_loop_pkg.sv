@@ -32,7 +32,6 @@ package lmk_loop_pkg;
   localparam int unsigned FLL_DISC_W = 22;
   localparam int unsigned DLL_DISC_W = 17;
   localparam int unsigned POWER_W = 57;
-  localparam int unsigned MAG_L_W = 32;  // prompt magnitude at the scale of the dump
   localparam int unsigned LOG_W = 16;
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned CN0_W = 16;
@@ -48,6 +47,8 @@ package lmk_loop_pkg;
   localparam int unsigned CLONE_DEPTH = 2;
 
   localparam int unsigned QUARTER = 1 << 18;  // a quarter cycle in 2^-20 units
+  localparam int unsigned EIGHTH = 1 << 17;
+  localparam int unsigned HALF = 1 << 19;
   localparam int unsigned ROT_INPUT = 19898;  // 2^15 over the CORDIC gain
   localparam int unsigned DB_PER_LOG2 = 3083;  // 10 log10(2) in 2^-10
 
@@ -106,9 +107,11 @@ package lmk_loop_pkg;
     logic signed [STEP_W-1:0]     step_before;  // S2
     logic [POWER_W-1:0]           power_i;
     logic [POWER_W-1:0]           power_q;
-    logic [POWER_W-1:0]           power_total;  // PT
     logic [POWER_W-1:0]           power_diff;   // PD
-    logic [MAG_L_W-1:0]           mag_last;     // ML
+    logic [POWER_W-1:0]           power_corr;   // PC, signed
+    logic                         high_snr;     // 3 PC > 2 PT
+    logic                         pulled;       // H, the carrier was handed to the PLL
+    logic [SHIFT_W-1:0]           shift_last;   // PS
     logic [LEN_W-1:0]             len_last;     // NL
     logic [AVG_COUNT_W-1:0]       avg_count;    // V, averaging weight 2^-V
     logic [EPOCH_LOW_W-1:0]       epoch_low;    // EL
