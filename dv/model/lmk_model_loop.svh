@@ -228,11 +228,13 @@ class lmk_model_loop;
     state[s].v = 0;
   endfunction
 
+  // C/N0 averages over 32 dumps once the lock detector is at its steady 16
   function void average_powers(int s, longint x_i, longint x_q, longint x_c, longint x_d);
+    int unsigned w = (state[s].v == 4) ? 5 : state[s].v;
     state[s].pi = state[s].pi + ((x_i - state[s].pi) >>> state[s].v);
     state[s].pq = state[s].pq + ((x_q - state[s].pq) >>> state[s].v);
-    state[s].pc = state[s].pc + ((x_c - state[s].pc) >>> state[s].v);
-    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> state[s].v);
+    state[s].pc = state[s].pc + ((x_c - state[s].pc) >>> w);
+    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> w);
     state[s].v = (state[s].v < 4) ? state[s].v + 1 : 4;
   endfunction
 
