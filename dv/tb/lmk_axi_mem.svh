@@ -39,6 +39,11 @@ class lmk_axi_mem;
     this.tb = tb;
   endfunction
 
+  // Bursts whose address is taken and whose response is not
+  function int unsigned outstanding();
+    return aw_queue.size() + b_queue.size() + (b_current != null ? 1 : 0);
+  endfunction
+
   function void inject_error(int unsigned burst_number, bit [1:0] resp);
     errors[burst_number] = resp;
   endfunction
