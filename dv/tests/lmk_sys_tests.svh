@@ -51,6 +51,8 @@ endclass
 
 `ifndef LMK_NO_TRACK
 typedef class lmk_track_bench;
+typedef class lmk_acq_bench;
+typedef class lmk_loop_bench;
 `endif
 
 class lmk_sys_tests;
@@ -81,6 +83,11 @@ class lmk_sys_tests;
 `ifndef LMK_NO_TRACK
       "sys_tic_missing_slot": sys_tic_missing_slot(env);
       "sys_rec_all_sources": sys_rec_all_sources(env);
+      "sys_reset_snap": sys_reset_snap(env);
+      "sys_reset_search": sys_reset_search(env);
+      "sys_reset_loop": sys_reset_loop(env);
+      "sys_reset_clone": sys_reset_clone(env);
+      "sys_tic_late_latch": sys_tic_late_latch(env);
 `endif
       default: found = 1'b0;
     endcase
@@ -271,6 +278,231 @@ class lmk_sys_tests;
       lmk_check(recs[k].seq > recs[k-1].seq,
                 $sformatf("%s: record %0d seq %0d after seq %0d", what, k, recs[k].seq, recs[k-1].seq));
   endfunction
+
+  // RESET HELPERS
+
+  // Ready and valid outputs of both AXI ports, the interrupts, PPS and the gain words as seen at
+  // a falling edge, which must all be low in reset and, but for BREADY, in the first cycle out of
+  // it.
+  // The gain register of the front end is 0 after reset and takes the manual gain one cycle
+  // later (Front end, AGC), so the pins show 0.
+  static function string reset_faults(lmk_env env, bit in_reset);
+    string text = "";
+    if (env.axil_vif.awready !== 1'b0) text = {text, " AWREADY"};
+    if (env.axil_vif.wready !== 1'b0) text = {text, " WREADY"};
+    if (env.axil_vif.arready !== 1'b0) text = {text, " ARREADY"};
+    if (env.axil_vif.bvalid !== 1'b0) text = {text, " BVALID"};
+    if (env.axil_vif.rvalid !== 1'b0) text = {text, " RVALID"};
+    if (env.axi_vif.awvalid !== 1'b0) text = {text, " m_axi_awvalid"};
+    if (env.axi_vif.wvalid !== 1'b0) text = {text, " m_axi_wvalid"};
+    if (in_reset && env.axi_vif.bready !== 1'b0) text = {text, " m_axi_bready"};
+    if (env.tb.irq !== 4'h0) text = {text, " irq_o"};
+    if (env.tb.pps !== 1'b0) text = {text, " pps_o"};
+    for (int a = 0; a < 4; a++)
+      if (env.tb.fe_gain[a] !== 6'd0) text = {text, $sformatf(" fe_gain_o[%0d] %0d", a, env.tb.fe_gain[a])};
+    return text;
+  endfunction
+
+  // Record bursts the master had started when the last reset ended, and BREADY in the first cycle
+  // out of that reset
+  static int unsigned bursts_at_release;
+  static logic        bready_first;
+
+  // Asserts rst_n at a random point of a cycle, after a few cycles of register reads and writes
+  // when traffic is set, and holds it for the given cycles. A read of STATUS and a write of
+  // RATE_CARR are held from inside the reset, and the slave must take them only after the
+  // scheduler's 32 cycles of initialization. With hold_strobes set the strobes stop inside the
+  // reset, so that a new bench sees input sample 0 after its configuration.
+  static task reset_during(lmk_env env, string what, int unsigned cycles, bit hold_strobes, bit traffic = 1'b1);
+    string faults;
+    int unsigned bad = 0;
+    longint unsigned first_out;
+    longint unsigned ar_seen = 0;
+    longint unsigned aw_seen = 0;
+    longint unsigned w_seen = 0;
+    bit [31:0] value = $urandom;
+    bit [31:0] data;
+    bit [31:0] status;
+    bit [1:0] read_resp;
+    bit [1:0] write_resp;
+
+    fork
+      begin
+        if (traffic)
+          fork
+            forever begin
+              bit [31:0] d;
+              bit [1:0] r;
+              env.axil.read(R_SAMPLE_LO, d, r);
+              env.axil.write(R_RATE_TARGET, $urandom, r);
+            end
+          join_none
+        env.wait_cycles(traffic ? 2 + $urandom_range(0, 18) : 0);
+        @(posedge env.tb.clk);
+        #(1 + $urandom_range(0, 10));
+        env.tb.rst_n = 1'b0;
+        disable fork;
+      end
+    join
+    $display("%s: reset asserted at %0t (cycle %0d) for %0d cycles, %0d record bursts outstanding", what, $time,
+             env.cycle(), cycles, env.mem.outstanding());
+    if (hold_strobes) env.fe.period = 32'hFFFF_FFFF;
+    env.axil.abort();
+    env.tb.events <= '0;
+    env.axil_vif.arvalid <= 1'b1;
+    env.axil_vif.araddr <= R_STATUS;
+    env.axil_vif.awvalid <= 1'b1;
+    env.axil_vif.awaddr <= R_RATE_CARR;
+    env.axil_vif.wvalid <= 1'b1;
+    env.axil_vif.wdata <= value;
+    env.axil_vif.wstrb <= 4'hF;
+
+    // The block is in reset up to the second edge that samples rst_n high
+    repeat (cycles) begin
+      @(negedge env.tb.clk);
+      faults = reset_faults(env, 1'b1);
+      if (faults != "" && bad++ < 4) lmk_fail($sformatf("%s: in reset, cycle %0d:%s", what, env.cycle(), faults));
+    end
+    @(posedge env.tb.clk);
+    env.tb.rst_n <= 1'b1;
+    env.host.rd_index = 0;
+    repeat (2) begin
+      @(negedge env.tb.clk);
+      faults = reset_faults(env, 1'b1);
+      if (faults != "" && bad++ < 4)
+        lmk_fail($sformatf("%s: cycle %0d before the block leaves reset:%s", what, env.cycle(), faults));
+    end
+    @(negedge env.tb.clk);
+    first_out = env.cycle();
+    bursts_at_release = env.mem.bursts;
+    bready_first = env.axi_vif.bready;
+    faults = reset_faults(env, 1'b0);
+    if (faults != "") lmk_fail($sformatf("%s: first cycle out of reset:%s", what, faults));
+
+    // The held accesses, taken in the first cycle the slave accepts them
+    fork
+      begin
+        while (env.axil_vif.arready !== 1'b1 && env.cycle() < first_out + 2000) @(negedge env.tb.clk);
+        ar_seen = env.cycle();
+        @(posedge env.tb.clk);
+        env.axil_vif.arvalid <= 1'b0;
+        env.axil_vif.rready <= 1'b1;
+        do @(negedge env.tb.clk); while (env.axil_vif.rvalid !== 1'b1 && env.cycle() < first_out + 3000);
+        status = env.axil_vif.rdata;
+        read_resp = env.axil_vif.rresp;
+        @(posedge env.tb.clk);
+        env.axil_vif.rready <= 1'b0;
+      end
+      begin
+        while (env.axil_vif.awready !== 1'b1 && env.cycle() < first_out + 2000) @(negedge env.tb.clk);
+        aw_seen = env.cycle();
+        @(posedge env.tb.clk);
+        env.axil_vif.awvalid <= 1'b0;
+      end
+      begin
+        while (env.axil_vif.wready !== 1'b1 && env.cycle() < first_out + 2000) @(negedge env.tb.clk);
+        w_seen = env.cycle();
+        @(posedge env.tb.clk);
+        env.axil_vif.wvalid <= 1'b0;
+      end
+    join
+    env.axil_vif.bready <= 1'b1;
+    do @(negedge env.tb.clk); while (env.axil_vif.bvalid !== 1'b1 && env.cycle() < first_out + 3000);
+    write_resp = env.axil_vif.bresp;
+    @(posedge env.tb.clk);
+    env.axil_vif.bready <= 1'b0;
+
+    $display("%s: ARREADY, AWREADY and WREADY first high %0d, %0d and %0d cycles after the first cycle out of reset",
+             what, ar_seen - first_out, aw_seen - first_out, w_seen - first_out);
+    lmk_check(env.axi_vif.bready === 1'b1, $sformatf("%s: m_axi_bready low once the slave takes accesses", what));
+    lmk_check(ar_seen >= first_out + 32 && aw_seen >= first_out + 32 && w_seen >= first_out + 32,
+              $sformatf("%s: a ready rose within the scheduler's 32 cycles of initialization", what));
+    lmk_check(ar_seen < first_out + 1000 && aw_seen < first_out + 1000 && w_seen < first_out + 1000,
+              $sformatf("%s: the held accesses were not taken within 1,000 cycles of reset", what));
+    lmk_check(read_resp == RESP_OKAY && status == 32'h5,
+              $sformatf("%s: STATUS read held through reset gave %h resp %0d, expected 5", what, status, read_resp));
+    lmk_check(write_resp == RESP_OKAY, $sformatf("%s: RATE_CARR write held through reset answered %0d", what,
+                                                 write_resp));
+    expect_read(env, R_RATE_CARR, value, $sformatf("%s: RATE_CARR written in the first access", what));
+    env.host.write(R_RATE_CARR, 0);
+  endtask
+
+  // Every register at its reset value, and every slot idle with zero context, loop and bit
+  // synchronization words, after a reset in mid-operation
+  static task check_reset_state(lmk_env env, string what);
+    lmk_reg_entry regs[$];
+    bit [31:0] data;
+    bit [1:0] resp;
+    int unsigned wrong = 0;
+    bit [15:0] offsets[$];
+
+    register_table(regs);
+    foreach (regs[k]) begin
+      if (!regs[k].check) continue;
+      env.axil.read(regs[k].addr, data, resp);
+      if (resp != RESP_OKAY || data != regs[k].reset) begin
+        wrong++;
+        if (wrong <= 10)
+          lmk_fail($sformatf("%s: %s reads %h resp %0d after the reset, reset value %h", what, regs[k].name, data,
+                             resp, regs[k].reset));
+      end
+    end
+    for (int w = 0; w < 16; w++) offsets.push_back(16'(4 * w));
+    offsets.push_back(R_SLOT_STATUS);
+    offsets.push_back(R_SLOT_FLAGS);
+    for (int w = 0; w < 8; w++) offsets.push_back(16'(32'h50 + 4 * w));
+    for (int w = 0; w < 4; w++) offsets.push_back(16'(32'h70 + 4 * w));
+    for (int s = 0; s < 48; s++) begin
+      foreach (offsets[k]) begin
+        env.axil.read(env.host.slot_addr(s, 32'(offsets[k])), data, resp);
+        if (resp != RESP_OKAY || data != 0) begin
+          wrong++;
+          if (wrong <= 10)
+            lmk_fail($sformatf("%s: slot %0d offset %h reads %h resp %0d after the reset", what, s, offsets[k],
+                               data, resp));
+        end
+      end
+    end
+    lmk_check(env.mem.bursts == bursts_at_release,
+              $sformatf("%s: %0d record bursts after the reset with the ring not configured", what,
+                        env.mem.bursts - bursts_at_release));
+    $display("%s: %0d registers and %0d slot words read after the reset, %0d wrong", what, regs.size(),
+             48 * offsets.size(), wrong);
+  endtask
+
+  // The master's first record after the ring is configured again is an EVENT record with
+  // sequence number 0 in entry 0
+  static task first_record_after_reset(lmk_env env, string what, bit [31:0] base);
+    int unsigned first = env.mem.bursts;
+    longint unsigned limit;
+    lmk_record recs[$];
+    lmk_check(first == bursts_at_release,
+              $sformatf("%s: %0d record bursts before the ring was configured", what, first - bursts_at_release));
+    env.host.setup_ring(base, 64);
+    env.host.write(R_EVENT_CTRL, 32'h51);
+    event_level(env, 0, 1'b1);
+    limit = env.cycle() + 2000;
+    while (env.mem.done.size() == 0 || env.mem.done[$].number < first) begin
+      if (env.cycle() > limit) break;
+      @(posedge env.tb.clk);
+    end
+    event_level(env, 0, 1'b0);
+    env.wait_cycles(100);
+    foreach (env.mem.done[k]) begin
+      if (env.mem.done[k].number != first) continue;
+      lmk_check(env.mem.done[k].addr == base,
+                $sformatf("%s: first burst after the reset at %h, ring base %h", what, env.mem.done[k].addr, base));
+      lmk_check(env.mem.done[k].data[0][7:0] == 8'(REC_EVENT) && env.mem.done[k].data[0][63:32] == 0,
+                $sformatf("%s: first record after the reset has type %0d sequence %0d", what,
+                          env.mem.done[k].data[0][7:0], env.mem.done[k].data[0][63:32]));
+    end
+    lmk_check(env.mem.bursts == first + 1, $sformatf("%s: %0d bursts for one event edge after the reset", what,
+                                                   env.mem.bursts - first));
+    env.host.drain(recs);
+    lmk_check(recs.size() == 1 && recs[0].type_ == 8'(REC_EVENT) && recs[0].seq == 0 && recs[0].aux == 0,
+              $sformatf("%s: %0d records read after the reset, expected one EVENT record", what, recs.size()));
+    env.host.write(R_EVENT_CTRL, 32'h50);
+  endtask
 
   // REGISTER TESTS
   static task sys_reg_reset(lmk_env env);
@@ -598,50 +830,89 @@ class lmk_sys_tests;
     lmk_check(value == 64'hCAFE_0001, $sformatf("slot 7 CARR reads %h", value));
     expect_read(env, R_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
 
-    // Reset in mid-traffic: register writes and record bursts in flight
+    // Reset in mid-traffic: record bursts outstanding on the master, and a register write whose
+    // address is taken and whose data never comes
     env.host.setup_ring(32'h0010_0000, 16);
     expect_write(env, R_EVENT_CTRL, 32'hF3, RESP_OKAY, "EVENT_CTRL");
     expect_write(env, R_FE_CTRL, 32'h0F, RESP_OKAY, "FE_CTRL");
     env.mem.aw_ready_percent = 30;
     env.mem.w_ready_percent = 50;
+    env.mem.b_delay_percent = 100;
+    env.mem.b_delay_max = 60;
+    storm_stop = 1'b0;
     fork
-      begin
-        repeat (200) begin
-          env.tb.events <= ~env.tb.events;
-          env.wait_cycles(6);
-        end
+      while (!storm_stop) begin
+        env.tb.events <= ~env.tb.events;
+        env.wait_cycles(6);
       end
-      begin
-        bit [1:0] r;
-        repeat (200) env.axil.write(R_RATE_CARR, $urandom, r);
-      end
-      begin
-        env.wait_cycles(300);
-        #3;
-        env.tb.rst_n <= 1'b0;
-      end
-    join_any
-    wait (env.tb.rst_n == 1'b0);
-    disable fork;
-    env.axil.abort();
-    env.tb.events <= '0;
-    env.wait_cycles(10);
+    join_none
+    begin
+      bit [1:0] r;
+      longint unsigned limit = env.cycle() + 20_000;
+      repeat (40) env.axil.write(R_RATE_CARR, $urandom, r);
+      while (env.mem.outstanding() < 2 && env.cycle() < limit) env.axil.write(R_RATE_CARR, $urandom, r);
+    end
+    lmk_check(env.mem.outstanding() >= 2, $sformatf("%0d record bursts outstanding before the reset",
+                                                   env.mem.outstanding()));
+    env.axil_vif.awvalid <= 1'b1;
+    env.axil_vif.awaddr <= R_IRQ_ENABLE;
+    do @(negedge env.tb.clk); while (env.axil_vif.awready !== 1'b1);
+    @(posedge env.tb.clk);
+    env.axil_vif.awvalid <= 1'b0;
+    storm_stop = 1'b1;
+    reset_during(env, "sys_init_first_access", 6 + $urandom_range(0, 6), 1'b0, 1'b0);
     env.mem.aw_ready_percent = 100;
     env.mem.w_ready_percent = 100;
-    env.tb.rst_n <= 1'b1;
+    env.mem.b_delay_percent = 0;
+    check_reset_state(env, "sys_init_first_access");
 
-    // Access in the first cycle the slave can take it
-    env.axil.read(R_FE_CTRL, data, resp);
-    lmk_check(resp == RESP_OKAY && data == 0, $sformatf("FE_CTRL after mid-traffic reset %h", data));
-    expect_read(env, R_RATE_CARR, 0, "RATE_CARR after mid-traffic reset");
-    expect_read(env, R_REC_WR_INDEX, 0, "REC_WR_INDEX after mid-traffic reset");
-    expect_read(env, R_REC_NEXT_SEQ, 0, "REC_NEXT_SEQ after mid-traffic reset");
-    expect_read(env, R_EVENT_CTRL, 32'h50, "EVENT_CTRL after mid-traffic reset");
-    expect_read(env, R_STATUS, 32'h5, "STATUS after mid-traffic reset");
+    lmk_check(bready_first === 1'b1, $sformatf("m_axi_bready %b in the first cycle out of reset, the records section wants it high from there",
+                                             bready_first));
+    first_record_after_reset(env, "sys_init_first_access", 32'h0020_0000);
+    // The address taken before the reset is gone, so data alone gets no response until an address
+    // comes, and the write goes to that address. This comes last, as a slave that never answers
+    // would stop the rest of the test.
     begin
-      int unsigned bursts = env.mem.bursts;
-      env.wait_cycles(200);
-      lmk_check(env.mem.bursts == bursts, "record writer issued a burst with the ring disabled by reset");
+      bit [31:0] value = $urandom;
+      int unsigned early = 0;
+      longint unsigned aw_cycle;
+      longint unsigned limit;
+      env.axil_vif.wvalid <= 1'b1;
+      env.axil_vif.wdata <= value;
+      env.axil_vif.wstrb <= 4'hF;
+      env.axil_vif.bready <= 1'b1;
+      repeat (50) begin
+        @(negedge env.tb.clk);
+        if (env.axil_vif.bvalid === 1'b1) early++;
+        if (env.axil_vif.wready === 1'b1) begin
+          @(posedge env.tb.clk);
+          env.axil_vif.wvalid <= 1'b0;
+        end
+      end
+      lmk_check(early == 0, "write response to data without an address after the reset");
+      env.axil_vif.awvalid <= 1'b1;
+      env.axil_vif.awaddr <= R_RATE_STEPS;
+      do @(negedge env.tb.clk); while (env.axil_vif.awready !== 1'b1);
+      @(posedge env.tb.clk);
+      env.axil_vif.awvalid <= 1'b0;
+      aw_cycle = env.cycle();
+      if (env.axil_vif.wvalid === 1'b1) begin
+        do @(negedge env.tb.clk); while (env.axil_vif.wready !== 1'b1);
+        @(posedge env.tb.clk);
+        env.axil_vif.wvalid <= 1'b0;
+      end
+      limit = env.cycle() + 200;
+      do @(negedge env.tb.clk); while (env.axil_vif.bvalid !== 1'b1 && env.cycle() < limit);
+      if (env.axil_vif.bvalid !== 1'b1) begin
+        lmk_fail($sformatf("no write response within 200 cycles of the address of a write whose data came first (address taken in cycle %0d)",
+                           aw_cycle));
+      end else begin
+        lmk_check(env.axil_vif.bresp == RESP_OKAY, "write with its data ahead of its address refused");
+        @(posedge env.tb.clk);
+        env.axil_vif.bready <= 1'b0;
+        expect_read(env, R_RATE_STEPS, value, "RATE_STEPS written with its data ahead of its address");
+        expect_read(env, R_IRQ_ENABLE, 0, "IRQ_ENABLE, whose address was taken before the reset");
+      end
     end
     report(env, "sys_init_first_access", start);
   endtask
@@ -1717,9 +1988,8 @@ class lmk_sys_tests;
   // Two slots dump every millisecond and latch for a periodic TIC while edges on both event pins
   // every second cycle keep the timebase offering and the error latch pending on missed events,
   // at a rate that keeps the missed-event counters clear of saturation. A third
-  // slot is disabled during the storm for a status record. The symbol and search sources are
-  // connected but stay idle here: a search needs a capture and a full search, and a symbol record
-  // needs bit synchronization, both far longer than this test.
+  // slot is disabled during the storm for a status record. A second part after a reset adds the
+  // symbol and search sources (see all_sources_symbols).
   static task sys_rec_all_sources(lmk_env env);
     lmk_track_bench bench = new(env, "sys_rec_all_sources");
     lmk_strobe_log log = new();
@@ -1892,8 +2162,447 @@ class lmk_sys_tests;
     for (int t = 0; t < 8; t++)
       $display("  type %0d: %0d read, %0d in the storm, %0d dropped", t, read_type[t], storm_type[t],
                drops_after[t]);
+    all_sources_symbols(env);
     report(env, "sys_rec_all_sources", start);
   endtask
+
+  // SYMBOL AND SEARCH RECORDS AMONG THE OTHERS
+  // Forty GPS slots on one antenna find the bit edge at a data transition two milliseconds after
+  // their start, with a threshold and margin of one, and cut one 20 ms bit, while a capture runs.
+  // In an event storm a one-pass search is started, and the slots are disabled so that their
+  // STATUS dumps, and the SYMBOLS records that those dumps send, come around the end of the
+  // search. The records of the storm are checked here, and the coverage tells whether all five
+  // sources met in one cycle.
+  static task all_sources_symbols(lmk_env env);
+    lmk_track_bench bench = new(env, "sys_rec_all_sources");
+    lmk_acq_host acq = new(env.host);
+    lmk_sat sat;
+    lmk_record recs[$];
+    lmk_ctx_pkg::ctx_param_t param;
+    lmk_ctx_pkg::ctx_ctrl_t ctrl;
+    lmk_ctx_pkg::ctx_rates_t rates;
+    lmk_ctx_pkg::ctx_code_t code;
+    lmk_track_arm_t arm;
+    bit [31:0] newest;
+    bit [31:0] created;
+    bit [31:0] data;
+    bit [31:0] drops[8];
+    bit [31:0] seq_before;
+    bit [1:0] resp;
+    bit busy;
+    bit done;
+    bit rejected;
+    longint start_block;
+    longint unsigned b_cycle;
+    longint unsigned search_start;
+    longint unsigned bit_end;
+    longint unsigned limit;
+    int unsigned seed = 1;
+    int unsigned slots = 40;
+    int unsigned total_drops;
+    int unsigned made[8];
+    int unsigned read_type[8];
+    bit stop;
+
+    env.max_cycles = env.cycle() + 2_800_000;
+    env.fe.listeners.delete();
+    env.gen.sats.delete();
+    sat = bench.add_gps(9, 1023.0 * 18 + 100.0, 0.0);
+    while (lmk_sat::hash_bit(seed, 1) == lmk_sat::hash_bit(seed, 0)) seed++;
+    sat.data_seed = seed;
+    sat.azimuth = 0.0;
+    sat.cn0 = 50.0;
+    bench.setup();
+    env.fe.listeners.delete();
+    env.host.write(R_EVENT_CTRL, 32'h50);
+    env.host.write_bsync(1'b0, 20, 16'd1, 16'd1, 16'd1, 16'd1, 5'd0);
+
+    // Forty slots on one signal, armed for one block
+    env.host.read(R_GPS_BLOCK, newest);
+    start_block = longint'(newest[15:0]) + 64;
+    arm = bench.from_truth(0, 0, start_block, 1);
+    param = '0;
+    param.start_block = 16'(arm.start_block);
+    param.prn = 6'(arm.prn);
+    param.band = arm.band;
+    ctrl = '0;
+    ctrl.chip = 10'(arm.chip);
+    ctrl.ms_in_bit = 5'(arm.ms_in_bit);
+    ctrl.int_len = 5'(arm.int_len);
+    ctrl.spacing = 3'(arm.spacing);
+    rates.code_rate = arm.code_rate;
+    rates.carr_rate = arm.carr_rate;
+    code.epoch = arm.epoch;
+    code.frac = arm.frac;
+    lmk_check(arm.epoch == 18, $sformatf("slots start in epoch %0d, expected 18", arm.epoch));
+    for (int s = 0; s < slots; s++) begin
+      bit [63:0] words[5] = '{param, arm.carr, rates, code, ctrl};
+      foreach (words[w]) env.host.write_word(s, w, words[w]);
+      env.host.arm(s, resp);
+      lmk_check(resp == RESP_OKAY, $sformatf("arm of slot %0d for block %0d answered %0d", s, start_block, resp));
+    end
+
+    // A capture for the search, then the end of the first bit at epoch 40
+    acq.snap_setup(0, BAND_GPS, 0, 2 * 2046, 1'b0);
+    acq.snap_start(resp, b_cycle);
+    limit = env.cycle() + 400_000;
+    do begin
+      env.wait_cycles(2000);
+      acq.snap_status(busy, done, rejected);
+    end while (!done && env.cycle() < limit);
+    lmk_check(done && !rejected, "capture for the search not done");
+    bit_end = longint'($ceil((40.0 * 1023.0 - sat.code_chips) / 1.023e6 * 40.0e6));
+    while (env.fe.strobes < bit_end + 8000) env.wait_cycles(2000);
+    for (int s = 0; s < slots; s += 13) begin
+      env.host.read_bsync_word(s, 0, data, resp);
+      lmk_check(data[1:0] == 2'd3 && data[20:16] == 5'd0,
+                $sformatf("slot %0d bit-sync word 0 %h, expected synchronized at ms-in-bit 0", s, data));
+    end
+
+    // Storm, search and stops
+    env.host.write(R_EVENT_CTRL, 32'hF3);
+    acq.acq_setup(9, BAND_GPS, 0, 1, 0, 1, 0, 1, 1);
+    env.axil.read(R_REC_NEXT_SEQ, seq_before, resp);
+    for (int t = 0; t < 8; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops[t], resp);
+    stop = 0;
+    fork
+      begin
+        while (!stop) begin
+          @(posedge env.tb.clk);
+          env.tb.events <= ~env.tb.events;
+          env.wait_cycles(1);
+        end
+      end
+      begin
+        env.wait_cycles(200);
+        acq.acq_start(resp, b_cycle);
+        search_start = b_cycle;
+        env.wait_cycles(1400);
+        for (int s = 0; s < slots; s++) env.host.disable_slot(s, resp);
+        $display("all sources: search started in cycle %0d, last disable answered in cycle %0d", search_start,
+                 env.axil.last_b_cycle);
+        env.wait_cycles(2500);
+        stop = 1;
+      end
+    join
+
+    // Every record created since the storm began is read or counted as dropped
+    env.host.write(R_EVENT_CTRL, 32'h50);
+    repeat (100) begin
+      env.wait_cycles(1000);
+      env.host.drain(recs);
+      env.axil.read(R_REC_NEXT_SEQ, created, resp);
+      total_drops = 0;
+      for (int t = 0; t < 8; t++) begin
+        env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
+        total_drops += data;
+      end
+      if (created == recs.size() + total_drops) break;
+    end
+    lmk_check(created == recs.size() + total_drops,
+              $sformatf("%0d created, %0d read and %0d dropped", created, recs.size(), total_drops));
+    check_order(recs, "symbols and search");
+    foreach (recs[k]) begin
+      read_type[recs[k].type_[2:0]]++;
+      if (recs[k].type_ == 8'(REC_SYMBOLS))
+        lmk_check(recs[k].slot < slots && recs[k].aux == 1 && recs[k].word[1][7:0] == 8'd20 && recs[k].word[0] == 20,
+                  $sformatf("SYMBOLS record %s, expected one symbol of 20 ms from epoch 20 of slots 0 to %0d",
+                            recs[k].sprint(), slots - 1));
+    end
+    for (int t = 0; t < 8; t++) begin
+      env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
+      made[t] = read_type[t] + data - drops[t];
+    end
+    lmk_check(made[REC_SYMBOLS] == slots, $sformatf("%0d SYMBOLS records created, one per slot expected",
+                                                   made[REC_SYMBOLS]));
+    lmk_check(made[REC_ACQ] == 1, $sformatf("%0d ACQ records created, one search", made[REC_ACQ]));
+    lmk_check(made[REC_STATUS] == slots, $sformatf("%0d STATUS records created for %0d disabled slots",
+                                                  made[REC_STATUS], slots));
+    $display("all sources with symbols and search: %0d records created from sequence %0d, %0d dropped",
+             created - seq_before, seq_before, total_drops);
+    for (int t = 0; t < 8; t++) $display("  type %0d: %0d created after the reset", t, made[t]);
+  endtask
+
+
+  // RESETS DURING A CAPTURE, A SEARCH, LOOP WORK AND A CLONE
+  // Each test resets the block while the operation runs and register traffic is in flight, checks
+  // the ports through the reset and the held first access after it, reads every register and slot
+  // word at its reset value, and checks that the unit starts afresh.
+
+  // A capture of 16 ms is cut by the reset. No capture is complete afterwards, so a search start
+  // is refused.
+  static task sys_reset_snap(lmk_env env);
+    string name = "sys_reset_snap";
+    lmk_acq_bench bench = new(env, name);
+    lmk_acq_result_t result;
+    longint unsigned start = env.cycle();
+    longint unsigned b_cycle;
+    bit [1:0] resp;
+    bit busy;
+    bit done;
+    bit rejected;
+
+    env.max_cycles = 600_000;
+    void'(bench.add_gps(5, 300.0, 500.0));
+    bench.setup();
+    bench.capture(0, BAND_GPS, 0, 16 * 2046, 1'b0, resp);
+    lmk_check(resp == RESP_OKAY, $sformatf("%s: SNAP_CTRL start answered %0d", name, resp));
+    env.wait_cycles(2000 + $urandom_range(0, 4000));
+    bench.acq.snap_status(busy, done, rejected);
+    lmk_check(busy && !done && !rejected, $sformatf("%s: capture not running before the reset", name));
+    env.fe.listeners.delete();
+    reset_during(env, name, 3 + $urandom_range(0, 6), 1'b0);
+    check_reset_state(env, name);
+
+    bench.acq.acq_setup(5, BAND_GPS, 0, 1, 0, 1, 0, 1, 1);
+    bench.acq.acq_start(resp, b_cycle);
+    env.wait_cycles(10);
+    bench.acq.acq_result(result);
+    lmk_check(resp == RESP_OKAY && result.rejected && !result.busy && !result.done,
+              $sformatf("%s: search start with no capture since the reset: busy %0d done %0d rejected %0d", name,
+                        result.busy, result.done, result.rejected));
+    first_record_after_reset(env, name, 32'h0030_0000);
+    report(env, name, start);
+  endtask
+
+  // A search of six passes is cut by the reset. Its record never comes, and with the capture
+  // gone a new search start is refused.
+  static task sys_reset_search(lmk_env env);
+    string name = "sys_reset_search";
+    lmk_acq_bench bench = new(env, name);
+    lmk_acq_result_t result;
+    lmk_record recs[$];
+    longint unsigned start = env.cycle();
+    longint unsigned b_cycle;
+    longint unsigned search_start;
+    bit [1:0] resp;
+    bit ok;
+    bit [31:0] spacing = 32'(longint'(500.0 / 2.046e6 * 4294967296.0));
+
+    env.max_cycles = 800_000;
+    void'(bench.add_gps(5, 300.0, 500.0));
+    env.gen.sats[0].azimuth = 0.0;
+    bench.setup();
+    bench.capture(0, BAND_GPS, 0, 2 * 2046, 1'b0, resp);
+    bench.finish_capture(ok);
+    lmk_check(ok, $sformatf("%s: capture before the search failed", name));
+    bench.acq.acq_setup(5, BAND_GPS, 0, 2, -1, 3, spacing, 1, 2);
+    bench.acq.acq_start(resp, b_cycle);
+    search_start = env.cycle();
+    env.wait_cycles(3000 + $urandom_range(0, 12000));
+    bench.acq.acq_result(result);
+    lmk_check(resp == RESP_OKAY && result.busy && !result.done && !result.rejected,
+              $sformatf("%s: search not running before the reset (busy %0d done %0d rejected %0d)", name,
+                        result.busy, result.done, result.rejected));
+    env.fe.listeners.delete();
+    reset_during(env, name, 3 + $urandom_range(0, 6), 1'b0);
+    check_reset_state(env, name);
+
+    bench.acq.acq_setup(5, BAND_GPS, 0, 1, 0, 1, spacing, 1, 1);
+    bench.acq.acq_start(resp, b_cycle);
+    env.wait_cycles(10);
+    bench.acq.acq_result(result);
+    lmk_check(resp == RESP_OKAY && result.rejected && !result.busy && !result.done,
+              $sformatf("%s: search start after the reset: busy %0d done %0d rejected %0d", name, result.busy,
+                        result.done, result.rejected));
+    first_record_after_reset(env, name, 32'h0040_0000);
+
+    // Past the end the cut search would have had, no search record
+    if (env.cycle() < search_start + 6 * 4092 + 2000)
+      env.wait_cycles(int'(search_start + 6 * 4092 + 2000 - env.cycle()));
+    env.host.drain(recs);
+    lmk_check(recs.size() == 0, $sformatf("%s: %0d records after the event record, the first %s", name,
+                                          recs.size(), recs.size() > 0 ? recs[0].sprint() : ""));
+    bench.acq.acq_result(result);
+    lmk_check(!result.done && result.peak[0].power == 0 && result.noise_count == 0,
+              $sformatf("%s: search results after the reset: done %0d power %0d noise cells %0d", name,
+                        result.done, result.peak[0].power, result.noise_count));
+    report(env, name, start);
+  endtask
+
+  // Twelve slots on the hardware loops dump in one round, and the reset comes while the loops'
+  // queue still holds most of those dumps. After the reset the same slots run again with a fresh
+  // model, so a dump or commit left over from before the reset shows as a mismatch.
+  static task sys_reset_loop(lmk_env env);
+    string name = "sys_reset_loop";
+    lmk_loop_bench bench = new(env, name);
+    lmk_loop_bench again;
+    lmk_model_rec observed[$];
+    longint unsigned start = env.cycle();
+    longint unsigned limit;
+    longint gps_start;
+    int unsigned queued;
+
+    env.max_cycles = 1_500_000;
+    void'(bench.add_gps(9, 400.0, -800.0));
+    bench.setup();
+    bench.standard_profiles();
+    gps_start = bench.block_ahead(BAND_GPS, 16);
+    for (int s = 0; s < 12; s++)
+      bench.arm_owned(2 * s, bench.offset_truth(0, s % 4, gps_start, 1, 5.0, 0.02), 1'b1, 1'b0);
+
+    // Second burst of dumps, so the loops have state and the queue fills again
+    limit = env.cycle() + 400_000;
+    while (env.fe.strobes < gps_start * 256 + 40_000) env.wait_cycles(1000);
+    do begin
+      env.wait_cycles(16);
+      bench.model.advance(env.cycle());
+    end while (bench.model.loop_free < env.cycle() + 600 && env.cycle() < limit);
+    env.wait_cycles(120);
+    queued = (bench.model.loop_free > env.cycle()) ? int'((bench.model.loop_free - env.cycle()) / 73) : 0;
+    $display("%s: reset with about %0d dumps in the loops' queue", name, queued);
+    lmk_check(queued >= 4, $sformatf("%s: only %0d dumps queued at the reset", name, queued));
+    env.fe.listeners.delete();
+    reset_during(env, name, 3 + $urandom_range(0, 6), 1'b1);
+    check_reset_state(env, name);
+
+    // The same slots again, against a new model from input sample 0
+    env.gen.sats.delete();
+    again = new(env, name);
+    void'(again.add_gps(9, 400.0, -800.0));
+    again.setup(1'b1, 1'b0);
+    again.standard_profiles();
+    gps_start = again.block_ahead(BAND_GPS, 16);
+    for (int s = 0; s < 12; s++)
+      again.arm_owned(2 * s, again.offset_truth(0, s % 4, gps_start, 1, 5.0, 0.02), 1'b1, 1'b0);
+    while (env.fe.strobes < gps_start * 256 + 3 * 40_000 + 2000) env.wait_cycles(1000);
+    again.check_loop_words(0, "after the reset");
+    again.finish(observed);
+    report(env, name, start);
+  endtask
+
+  // A clone waiting for its capture is cut by the reset. Afterwards both slots are idle, and a
+  // clone of the idle source is aborted.
+  static task sys_reset_clone(lmk_env env);
+    string name = "sys_reset_clone";
+    lmk_acq_bench bench = new(env, name);
+    lmk_model_clone_e predicted;
+    longint unsigned start = env.cycle();
+    longint unsigned b_cycle;
+    longint unsigned limit;
+    longint glo_start;
+    bit [1:0] resp;
+    bit [3:0] status;
+    int code_offset;
+    int carr_offset;
+    int freq_offset;
+
+    env.max_cycles = 800_000;
+    void'(bench.add_glo(2, 210.5, 1700.0));
+    bench.setup();
+    glo_start = bench.block_ahead(BAND_GLO, 12);
+    bench.arm_slot(3, bench.truth(0, 0, glo_start, 1));
+    while (env.fe.strobes < glo_start * 128 + 2000) env.wait_cycles(500);
+    bench.geometry_offsets(0, 0, 1, env.fe.strobes, code_offset, carr_offset, freq_offset);
+    bench.wait_round_offset(100);
+    bench.clone(bench.clone_request(3, 29, 1, code_offset, carr_offset, freq_offset, 1, 0), predicted, resp);
+    bench.acq.clone_status(status);
+    lmk_check(predicted == CLONE_WAITING && status[0],
+              $sformatf("%s: clone not in progress before the reset (model %s, CLONE_STATUS %b)", name,
+                        predicted.name(), status));
+    env.fe.listeners.delete();
+    reset_during(env, name, 3 + $urandom_range(0, 6), 1'b0);
+    check_reset_state(env, name);
+
+    bench.acq.clone_setup(3, 29, 1, 0, 0, 0, 1, 0);
+    bench.acq.clone_start(resp, b_cycle);
+    limit = env.cycle() + 4000;
+    do begin
+      env.wait_cycles(16);
+      bench.acq.clone_status(status);
+    end while (status[0] && env.cycle() < limit);
+    lmk_check(resp == RESP_OKAY && status == 4'b0100,
+              $sformatf("%s: clone of an idle source after the reset gives CLONE_STATUS %b, expected aborted",
+                        name, status));
+    expect_read(env, env.host.slot_addr(29, 32'(R_SLOT_STATUS)), 0, $sformatf("%s: target STATUS", name));
+    first_record_after_reset(env, name, 32'h0050_0000);
+    report(env, name, start);
+  endtask
+
+  // LATE LATCHES
+  // Eight GPS slots, two in each phase, run with a strobe every sixth cycle, so the block that
+  // holds T ends up to 1,530 cycles after the due strobe instead of 510. Sixteen requested TICs
+  // step T over the first sixteen band samples of a block, which moves the end of the block of T
+  // from 1,530 to 1,170 cycles after the due strobe in steps of 24, and with it the processing of
+  // that block across the end of the 1,536-cycle window. An engine latches only while the TIC is active, and
+  // a latch taken after the close is late. Every measurement record must belong to a latched slot
+  // of its TIC, and the late latches that a TIC record adds to the count of the record before it
+  // can only be slots of that earlier TIC that were expected and not latched. A last TIC at the
+  // nominal rate carries the total.
+  static task sys_tic_late_latch(lmk_env env);
+    string name = "sys_tic_late_latch";
+    lmk_track_bench bench = new(env, name);
+    lmk_record recs[$];
+    lmk_record tic_recs[$];
+    longint start_block;
+    longint unsigned start = env.cycle();
+    int unsigned slots[8] = '{3, 8, 15, 20, 27, 32, 39, 44};
+    bit [47:0] all_slots = '0;
+    int unsigned meas[int];
+    int unsigned missing = 0;
+
+    env.max_cycles = 500_000;
+    void'(bench.add_gps(4, 0.0, 0.0));
+    bench.setup();
+    start_block = bench.block_ahead(BAND_GPS, 24);
+    foreach (slots[k]) begin
+      bench.arm_slot(slots[k], bench.from_truth(0, 0, start_block, 1));
+      all_slots[slots[k]] = 1'b1;
+    end
+    while (env.fe.strobes < 64'(start_block) * BLOCK_LEN * 4 + 2000) env.wait_cycles(200);
+
+    env.fe.period = 6;
+    env.wait_cycles(400);
+    for (int k = 0; k < 17; k++) begin
+      if (k == 16) begin
+        env.fe.period = 2;
+        env.wait_cycles(400);
+      end
+      while ((env.fe.strobes + 10) % 256 != 64'((4 * k) % 256)) @(posedge env.tb.clk);
+      env.host.write(R_TIC_CTRL, 32'h2);
+      env.wait_cycles(1536 + 6 * 20 + 1200);
+    end
+    env.wait_cycles(1000);
+    env.host.drain(recs);
+
+    foreach (recs[k]) if (recs[k].type_ == REC_TIC) tic_recs.push_back(recs[k]);
+    lmk_check(tic_recs.size() == 17, $sformatf("%s: %0d TIC records, expected 17", name, tic_recs.size()));
+    foreach (recs[k]) begin
+      if (recs[k].type_ != REC_MEAS) continue;
+      meas[recs[k].aux]++;
+      if (recs[k].aux == 0 || recs[k].aux > tic_recs.size()) begin
+        lmk_fail($sformatf("%s: measurement record of no TIC record: %s", name, recs[k].sprint()));
+        continue;
+      end
+      lmk_check(tic_recs[recs[k].aux - 1].word[32'(recs[k].slot) / 32 + 2][recs[k].slot % 32] &&
+                recs[k].time_ == tic_recs[recs[k].aux - 1].time_,
+                $sformatf("%s: measurement record %s of a slot that TIC %0d does not mark latched", name,
+                          recs[k].sprint(), recs[k].aux));
+    end
+    foreach (tic_recs[k]) begin
+      bit [47:0] latched = {tic_recs[k].word[3][15:0], tic_recs[k].word[2]};
+      bit [47:0] expected = {tic_recs[k].word[5][15:0], tic_recs[k].word[4]};
+      int unsigned late = (k + 1 < tic_recs.size()) ? tic_recs[k + 1].word[6][31:16] - tic_recs[k].word[6][31:16] : 0;
+      lmk_check(tic_recs[k].aux == k + 1 && tic_recs[k].flags[1] && tic_recs[k].word[6][15:0] == 0,
+                $sformatf("%s: TIC record %0d: %s", name, k, tic_recs[k].sprint()));
+      lmk_check(expected == all_slots, $sformatf("%s: TIC %0d expects slots %h, running %h", name, k + 1, expected,
+                                                 all_slots));
+      lmk_check(meas.exists(k + 1) ? meas[k + 1] == $countones(latched) : latched == 0,
+                $sformatf("%s: TIC %0d marks %0d slots latched, %0d measurement records", name, k + 1,
+                          $countones(latched), meas.exists(k + 1) ? meas[k + 1] : 0));
+      lmk_check(late <= $countones(expected & ~latched),
+                $sformatf("%s: %0d late latches after TIC %0d, which missed %0d slots", name, late, k + 1,
+                          $countones(expected & ~latched)));
+      missing += $countones(expected & ~latched);
+      $display("%s: TIC %0d at T %0d (band sample %0d of its block): %0d latched, %0d late", name, k + 1,
+               tic_recs[k].time_, (tic_recs[k].time_ / 4) % 64, $countones(latched), late);
+    end
+    if (tic_recs.size() > 0)
+      $display("%s: %0d slots missed their TIC in the window, %0d of them latched late", name, missing,
+               tic_recs[$].word[6][31:16]);
+    report(env, name, start);
+  endtask
+
 `endif
 
 endclass

@@ -13,27 +13,6 @@ class lmk_track_listener extends lmk_fe_listener;
 
 endclass
 
-// Slot set-up in the terms of the context words
-typedef struct {
-  band_e       band;
-  int unsigned prn;
-  int          fdma;
-  int unsigned antenna;
-  longint      start_block;
-  bit [63:0]   carr;
-  bit [31:0]   carr_rate;
-  bit [31:0]   code_rate;
-  bit [31:0]   epoch;
-  int unsigned chip;
-  bit [31:0]   frac;
-  int unsigned ms_in_bit;
-  int unsigned int_len;
-  int unsigned spacing;
-  int unsigned partial;
-  bit          wipe;
-  int unsigned profile;
-} lmk_track_arm_t;
-
 // Accepted commit and the outcome the test expects: 0 applied on target, 1 late, 2 left to the model
 typedef struct {
   int unsigned     slot;
@@ -80,13 +59,14 @@ class lmk_track_bench;
 
   // RESET AND CONFIGURATION
   // Strobes are held off until the front ends are configured, so every mixer phase is the plain
-  // sum of its frequency word from input sample 0.
-  task setup(bit with_noise = 1'b1);
+  // sum of its frequency word from input sample 0. A test that has reset the block itself, with
+  // the strobes held off from inside that reset, passes do_reset clear.
+  task setup(bit with_noise = 1'b1, bit do_reset = 1'b1);
     bit [15:0] base;
     env.fe.period = 32'hFFFF_FFFF;
     env.gen.noise_on = with_noise;
     env.fe.add_listener(listener);
-    env.reset(10);
+    if (do_reset) env.reset(10);
     env.wait_init();
     for (int a = 0; a < NUM_ANT; a++) begin
       base = R_DFE_BASE + 16'(a) * R_DFE_STRIDE;
