@@ -1,11 +1,16 @@
 // Binds the formal checkers into the units for simulation.
 module lmk_formal_bind;
 
-  bind lmk_rec lmk_rec_check u_rec_check (
+  bind lmk_rec lmk_rec_check #(
+      .RECORDS(FIFO_RECORDS)
+  ) u_rec_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .cfg_i     (cfg_i),
       .next_seq_i(status_o.next_seq),
+      .drop_i    (intake_drop),
+      .offer_i   ({acq_valid_i, sync_valid_i, tbase_valid_i, dump_i.valid}),
+      .taken_i   ({acq_ready_o, sync_ready_o, tbase_ready_o, dump_ready_o}),
       .wr_index_i(status_o.wr_index),
       .stopped_i (status_o.stopped),
       .awvalid_i (m_axi_awvalid_o),
@@ -33,6 +38,15 @@ module lmk_formal_bind;
       .load_valid_i(load_o[0].valid),
       .load_slot_i (load_o[0].slot),
       .life_load_i ({life[36].load, life[24].load, life[12].load, life[0].load})
+  );
+
+  bind lmk_sched_host lmk_sched_host_check u_host_check (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i ({clone_req_i.valid, mode_commit_i.valid, rate_commit_i.valid, slot_req_i.valid}),
+      .ready_i ({clone_ready_o, mode_commit_ready_o, rate_commit_ready_o, slot_req_ready_o}),
+      .answer_i({clone_rsp_o.done, mode_commit_rsp_o.valid, rate_commit_rsp_o.valid,
+                 slot_rsp_o.valid})
   );
 
   bind lmk_cgen lmk_cgen_check u_cgen_check (

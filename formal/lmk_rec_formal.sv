@@ -86,6 +86,7 @@ module lmk_rec_formal
   logic [          31:0] next_seq;
   logic [          15:0] wr_index;
   logic                  stopped;
+  logic                  intake_drop;
 
   logic                  awvalid;
   logic [          31:0] awaddr;
@@ -118,23 +119,26 @@ module lmk_rec_formal
       .ram_we_o(ram_we),
       .ram_waddr_o(ram_waddr),
       .ram_wdata_o(ram_wdata),
-      .drop_o(),
+      .drop_o(intake_drop),
       .drop_type_o(),
       .next_seq_o(next_seq)
   );
 
-  lmk_ram_tp #(
-      .DEPTH(ROWS),
-      .WIDTH(ROW_W)
-  ) u_fifo (
-      .clk_i(clk_i),
-      .we_i(ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .re_i(ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
-  );
+  // The FIFO is the flop model of the two-port RAM wrapper, kept here so that the lemmas can name
+  // its rows.
+  logic [ROWS-1:0][ROW_W-1:0] fifo_q;
+  logic [ROW_W-1:0]           fifo_rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ram_we) begin
+      fifo_q[ram_waddr] <= ram_wdata;
+    end
+    if (ram_re) begin
+      fifo_rdata_q <= fifo_q[ram_raddr];
+    end
+  end
+
+  assign ram_rdata = fifo_rdata_q;
 
   lmk_rec_writer #(
       .FIFO_RECORDS(FIFO_RECORDS),
@@ -188,23 +192,22 @@ module lmk_rec_formal
   end
 
   // HOST MODEL
-  // Counts are wide enough for any depth the proofs reach.
-  logic [7:0] aw_count_q;
-  logic [7:0] last_count_q;
-  logic [7:0] b_count_q;
+  // Bursts whose address and whose last beat the host has taken, less the responses given.
+  logic [3:0] address_ahead_q;
+  logic [3:0] last_ahead_q;
   logic       b_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_count_q   <= '0;
-      last_count_q <= '0;
-      b_count_q    <= '0;
-      b_wait_q     <= 1'b0;
+      address_ahead_q <= '0;
+      last_ahead_q    <= '0;
+      b_wait_q        <= 1'b0;
     end else begin
-      aw_count_q   <= aw_count_q + 8'(awvalid && m_axi_awready_i);
-      last_count_q <= last_count_q + 8'(wvalid && m_axi_wready_i && wlast);
-      b_count_q    <= b_count_q + 8'(m_axi_bvalid_i && bready);
-      b_wait_q     <= m_axi_bvalid_i && !bready;
+      address_ahead_q <= address_ahead_q + 4'(awvalid && m_axi_awready_i)
+                       - 4'(m_axi_bvalid_i && bready);
+      last_ahead_q    <= last_ahead_q + 4'(wvalid && m_axi_wready_i && wlast)
+                       - 4'(m_axi_bvalid_i && bready);
+      b_wait_q        <= m_axi_bvalid_i && !bready;
     end
   end
 
@@ -260,44 +263,17 @@ module lmk_rec_formal
       assume (!sync_hold_q || sync_valid_i);
       assume (!acq_hold_q || acq_valid_i);
       // a response follows the address and the last data beat of its burst
-      assume (!m_axi_bvalid_i || ((aw_count_q > b_count_q) && (last_count_q > b_count_q)));
+      assume (!m_axi_bvalid_i || ((address_ahead_q != '0) && (last_ahead_q != '0)));
       assume (!b_wait_q || m_axi_bvalid_i);
       assume (m_axi_bid_i == '0);
       assume (m_axi_bresp_i != RESP_EXOKAY);
     end
   end
 
-  // SOURCE WAIT
-  // Records are taken one every two cycles, and the dump bus gets every other record at least.
-  // A dump's ready follows its valid by at most five cycles, and any other source's by at most
-  // thirteen, whatever the others offer and however full the FIFO is.
-  localparam int unsigned DumpWaitMax = 5;
-  localparam int unsigned WaitMax = 13;
-
-  logic [3:0][3:0] wait_q;
-  logic [3:0]      offer;
-  logic [3:0]      taken;
-
-  assign offer = {acq_valid_i, sync_valid_i, tbase_valid_i, dump.valid};
-  assign taken = {acq_ready, sync_ready, tbase_ready, dump_ready};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q <= '0;
-    end else begin
-      for (int source = 0; source < 4; source++) begin
-        wait_q[source] <= (offer[source] && !taken[source]) ? wait_q[source] + 1'b1 : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
-      for (int source = 0; source < 4; source++) begin
-        assert (wait_q[source] <= 4'((source == 0) ? DumpWaitMax : WaitMax));
-      end
-    end
-  end
+  // The rotation pointer names one of the other sources, and one source at most is granted.
+  `LMK_PROVE(p_lemma_turn, (u_intake.source_turn_q != '0) && (u_intake.source_turn_q <= 3'd4)
+             && ((u_intake.grant_q & (u_intake.grant_q - 1'b1)) == '0)
+             && !(u_intake.row0_q && (u_intake.grant_q != '0)), clk_i, rst_ni)
 
   // The error record carries the sample counter of its intake cycle
   logic error_taken_q;
@@ -307,17 +283,22 @@ module lmk_rec_formal
     error_taken_q <= rst_ni && u_intake.take_error && (u_intake.count_q != 2'(FIFO_RECORDS));
     error_time_q  <= sample_count_i[47:0];
     if (rst_ni && error_taken_q) begin
-      assert (u_intake.stage_q.sample_time == error_time_q);
-      assert (u_intake.stage_q.kind == REC_ERROR);
+      p_error_time: assert (u_intake.stage_q.sample_time == error_time_q);
+      p_error_kind: assert (u_intake.stage_q.kind == REC_ERROR);
     end
   end
 
   // CHECKS
-  lmk_rec_check u_check (
+  lmk_rec_check #(
+      .RECORDS(FIFO_RECORDS)
+  ) u_check (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .cfg_i(cfg),
       .next_seq_i(next_seq),
+      .drop_i(intake_drop),
+      .offer_i({acq_valid_i, sync_valid_i, tbase_valid_i, dump.valid}),
+      .taken_i({acq_ready, sync_ready, tbase_ready, dump_ready}),
       .wr_index_i(wr_index),
       .stopped_i(stopped),
       .awvalid_i(awvalid),
@@ -331,5 +312,128 @@ module lmk_rec_formal
       .bready_i(bready),
       .bresp_i(m_axi_bresp_i)
   );
+
+  // INDUCTION LEMMAS
+  // Rows and records are counted by the intake, by the writer's read side and by the ledger of the
+  // check, and the three counts agree. Row 0 of every record that the ledger holds is still in the
+  // FIFO, and the row buffer, the read in flight and the W register hold copies of what the write
+  // channel takes next. Only the sequence field (bits 63 to 32 of row 0) is followed.
+  localparam int unsigned SEQ_LSB = 32;
+
+  logic                  awake_q;  // a cycle has passed since reset
+  logic                  emitting;  // beats 1 to 7 of a record are due on the W channel
+  logic                  staging;  // the beats taken into the W register belong to that record
+  logic [ROW_ADDR_W-1:0] consumed_row;  // the row that the W register takes its next beat from
+  logic [           2:0] committed;  // records whose rows the writer may read, not yet freed
+  logic [ROW_ADDR_W-1:0] committed_rows;
+  logic [           1:0] ledger_live;
+  logic [           1:0] fifo_holds_ledger;
+  logic                  buffer_holds_rows;
+  logic                  read_holds_row;
+  logic                  register_holds_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  function automatic logic [31:0] sequence_of(input logic [ROW_W-1:0] row);
+    return row[SEQ_LSB+:32];
+  endfunction
+
+  assign emitting       = u_writer.beat_q != '0;
+  assign staging        = emitting && (u_writer.stage_beat_q != '0);
+  assign consumed_row   = u_writer.read_row_q - ROW_ADDR_W'(u_writer.read_inflight_q)
+                        - ROW_ADDR_W'(u_writer.buffer_count_q);
+  assign committed      = 3'(u_intake.count_q) - 3'(u_intake.row0_q) - 3'(u_intake.row1_q);
+  assign committed_rows = u_intake.write_row_q - ROW_ADDR_W'(u_intake.row1_q);
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      ledger_live[slot] = (u_check.ledger_count_q == 2'd2)
+          || ((u_check.ledger_count_q == 2'd1) && (u_check.ledger_head_q == 1'(slot)));
+      fifo_holds_ledger[slot] = !ledger_live[slot]
+          || (sequence_of(fifo_q[2*slot]) == u_check.ledger_q[slot]);
+    end
+  end
+
+  assign buffer_holds_rows = ((u_writer.buffer_count_q == '0)
+      || (sequence_of(u_writer.row_buffer_q[u_writer.buffer_head_q])
+          == sequence_of(fifo_q[consumed_row])))
+      && ((u_writer.buffer_count_q != 2'd2)
+      || (sequence_of(u_writer.row_buffer_q[!u_writer.buffer_head_q])
+          == sequence_of(fifo_q[consumed_row+1'b1])));
+  assign read_holds_row = !u_writer.read_inflight_q
+      || (sequence_of(fifo_rdata_q)
+          == sequence_of(fifo_q[consumed_row+ROW_ADDR_W'(u_writer.buffer_count_q)]));
+  assign register_holds_head = !u_writer.wvalid_q || emitting
+      || ((u_check.ledger_count_q != '0)
+          && (u_writer.wdata_q[63:32] == u_check.ledger_q[u_check.ledger_head_q]));
+
+  // intake
+  `LMK_PROVE(p_lemma_rows_apart, !(u_intake.row0_q && u_intake.row1_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_count, u_intake.count_q <= 2'(FIFO_RECORDS), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_write_row, u_intake.write_row_q[0] == u_intake.row1_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_stored, u_check.stored == u_intake.row0_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_numbered, (next_seq == u_check.numbered_q)
+             || (next_seq == u_check.numbered_q + 1'b1), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_stage, !u_intake.row0_q
+             || (u_intake.stage_q.seq_number == u_check.numbered_q), clk_i, rst_ni)
+
+  // ledger
+  `LMK_PROVE(p_lemma_ledger_count, 3'(u_check.ledger_count_q)
+             == 3'(u_intake.count_q) - 3'(u_intake.row0_q) - 3'(emitting), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_ledger_tail, u_check.ledger_tail_q
+             == (u_intake.write_row_q[1] ^ u_intake.row1_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_ledger_ring, u_check.ledger_tail_q
+             == (u_check.ledger_head_q ^ u_check.ledger_count_q[0]), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_fifo_holds_ledger, &fifo_holds_ledger, clk_i, rst_ni)
+
+  // writer read side and W register
+  `LMK_PROVE(p_lemma_ready, u_writer.ready_q == awake_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_beat, u_check.beat_q == u_writer.beat_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_stage_beat, u_writer.stage_beat_q
+             == u_writer.beat_q + 3'(u_writer.wvalid_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_last, !u_writer.wvalid_q
+             || (u_writer.wlast_q == (u_writer.beat_q == 3'd7)), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_unread, (u_writer.unread_rows_q <= 3'(ROWS))
+             && (u_writer.read_row_q + ROW_ADDR_W'(u_writer.unread_rows_q) == committed_rows),
+             clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_rows, 4'(u_writer.unread_rows_q) + 4'(u_writer.read_inflight_q)
+             + 4'(u_writer.buffer_count_q) + 4'(u_writer.stage_beat_q[2])
+             + ((emitting && (u_writer.stage_beat_q == '0)) ? 4'd2 : 4'd0) == {committed, 1'b0},
+             clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_consumed, consumed_row
+             == {u_check.ledger_head_q ^ staging, u_writer.stage_beat_q[2]}, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_row_open, (u_writer.stage_beat_q[1:0] == '0)
+             || (u_writer.buffer_count_q != '0), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_buffer, (2'(u_writer.read_inflight_q) + u_writer.buffer_count_q <= 2'd2)
+             && (u_writer.buffer_tail_q
+                 == (u_writer.buffer_head_q ^ u_writer.buffer_count_q[0])), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_buffer_rows, buffer_holds_rows, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_read_row, read_holds_row, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_register, register_holds_head, clk_i, rst_ni)
+
+  // ring
+  `LMK_PROVE(p_lemma_address_ahead, 4'(u_writer.outstanding_q)
+             == address_ahead_q + 4'(u_writer.awvalid_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_last_ahead, 4'(u_writer.outstanding_q)
+             == last_ahead_q + 4'(u_writer.data_due_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_stage_due, u_writer.stage_due_q
+             == u_writer.data_due_q - 3'(u_writer.wvalid_q && u_writer.wlast_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_flight, u_check.in_flight == 4'(u_writer.outstanding_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_indexes, (u_writer.issue_index_q < size_i) && (u_writer.write_index_q < size_i)
+             && (u_check.issue_q < size_i), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_open, !u_check.aw_open_q || u_writer.awvalid_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_restart, u_check.restart_q == u_writer.restart_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_issue, u_writer.issue_index_q
+             == (u_check.aw_start ? u_check.issue_next : u_check.issue_q), clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_outstanding, (u_writer.outstanding_q <= 3'd4) && (address_ahead_q <= 4'd4)
+             && (last_ahead_q <= 4'd4) && (u_writer.data_due_q <= u_writer.outstanding_q)
+             && (!u_writer.wvalid_q || (u_writer.data_due_q != '0))
+             && (u_writer.bready_q == awake_q), clk_i, rst_ni)
 
 endmodule

@@ -1,6 +1,7 @@
 // Round timing, initialization and load checks of the scheduler for one engine's slots.
 module lmk_sched_check
   import lmk_pkg::*;
+  import lmk_sched_pkg::LOAD_READ_FIRST;
 #(
     parameter int unsigned ENGINE = 0
 ) (
@@ -116,6 +117,24 @@ module lmk_sched_check
     end
   end
 
+  // SERVICE MODEL
+  // On cycle LOAD_READ_FIRST of phase p the slot of phase p + 1 is due when its lifecycle asks for
+  // a load, and on cycle LOAD_CYCLE of the same phase it must be loaded exactly when it was due.
+  logic [PHASE_W-1:0] round_phase;
+  logic [CYCLE_W-1:0] round_cycle;
+  logic               due_q;
+
+  assign round_phase = round_q[ROUND_W-1:CYCLE_W];
+  assign round_cycle = round_q[CYCLE_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= 1'b0;
+    end else if (active_q && (round_cycle == CYCLE_W'(LOAD_READ_FIRST))) begin
+      due_q <= life_load_i[PHASE_W'(round_phase + 1'b1)];
+    end
+  end
+
   // PROPERTIES
   logic time_in_order;
   logic start_in_order;
@@ -123,6 +142,7 @@ module lmk_sched_check
   logic init_in_bound;
   logic load_once;
   logic load_served;
+  logic slot_served;
 
   assign time_in_order    = !active_q || (time_i.running && ({time_i.phase, time_i.cycle} == round_q));
   assign start_in_order   = time_i.round_start == start_due_q;
@@ -130,6 +150,8 @@ module lmk_sched_check
   assign init_in_bound    = init_done_i == (init_count_q == INIT_W'(INIT_CYCLES));
   assign load_once        = (load_hit & loaded_q) == '0;
   assign load_served      = !round_end || ((asked_q & ~loaded_q) == '0);
+  assign slot_served      = !(active_q && (round_cycle == CYCLE_W'(LOAD_CYCLE)))
+                         || (load_valid_i == due_q);
 
   `LMK_PROVE(p_time_in_order, time_in_order, clk_i, rst_ni)
   `LMK_PROVE(p_start_in_order, start_in_order, clk_i, rst_ni)
@@ -138,6 +160,7 @@ module lmk_sched_check
   `LMK_PROVE(p_load_place, load_place, clk_i, rst_ni)
   `LMK_PROVE(p_load_once, load_once, clk_i, rst_ni)
   `LMK_PROVE(p_load_served, load_served, clk_i, rst_ni)
+  `LMK_PROVE(p_slot_served, slot_served, clk_i, rst_ni)
 
   `LMK_ASSERT(a_time_in_order, time_in_order, clk_i, rst_ni)
   `LMK_ASSERT(a_start_in_order, start_in_order, clk_i, rst_ni)
@@ -146,5 +169,6 @@ module lmk_sched_check
   `LMK_ASSERT(a_load_place, load_place, clk_i, rst_ni)
   `LMK_ASSERT(a_load_once, load_once, clk_i, rst_ni)
   `LMK_ASSERT(a_load_served, load_served, clk_i, rst_ni)
+  `LMK_ASSERT(a_slot_served, slot_served, clk_i, rst_ni)
 
 endmodule

@@ -167,6 +167,9 @@ module lmk_sched_formal
              rst_ni)
   `LMK_PROVE(p_lemma_load_busy, !between || !u_check.asked_q[PHASE_W'(phase + 1'b1)]
              || u_bank.load_busy_q, clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_due, !(u_check.active_q && (cycle > CYCLE_W'(LOAD_READ_FIRST))
+             && (cycle <= CYCLE_W'(LOAD_CYCLE))) || (u_bank.load_busy_q == u_check.due_q), clk_i,
+             rst_ni)
   `LMK_PROVE(p_lemma_loaded_late, &loaded_late, clk_i, rst_ni)
   `LMK_PROVE(p_lemma_asked_served, &asked_served, clk_i, rst_ni)
 

@@ -66,6 +66,7 @@ module lmk_sched_seq_formal
   `LMK_PROVE(p_lemma_init, u_seq.init_q == (u_check.init_count_q != 6'd32), clk_i, rst_ni)
   `LMK_PROVE(p_lemma_init_addr, !u_seq.init_q || (u_seq.init_addr_q == u_check.init_count_q[4:0]),
              clk_i, rst_ni)
+  `LMK_PROVE(p_lemma_due, !u_check.due_q, clk_i, rst_ni)
   `LMK_PROVE(p_lemma_init_count, u_check.init_count_q <= 6'd32, clk_i, rst_ni)
 
 endmodule

@@ -36,12 +36,14 @@ for proof in "${proofs[@]}"; do
   fi
   mode=$(sed -n 's/^mode[[:space:]]*//p' "$proof")
   depth=$(sed -n 's/^depth[[:space:]]*//p' "$proof")
-  case "$mode" in
-    prove) kind="induction, k=${depth:-20}" ;;
-    bmc) kind="bounded, depth ${depth:-20}" ;;
+  engine=$(sed -n '/^\[engines\]/,/^\[/{/^[a-z]/p}' "$proof" | head -n 1)
+  case "$mode:$engine" in
+    prove:abc\ pdr*) kind="PDR" ;;
+    prove:*) kind="induction, k=${depth:-20}" ;;
+    bmc:*) kind="bounded, depth ${depth:-20}" ;;
     *) kind="$mode" ;;
   esac
-  printf '%-16s %-8s %-20s %4ds\n' "$name" "$status" "$kind" "$seconds"
+  printf '%-26s %-8s %-20s %4ds\n' "$name" "$status" "$kind" "$seconds"
   if [ "$status" != "PASS" ]; then
     grep -E "failed assertion|counterexample|ERROR|TIMEOUT|UNKNOWN" "$build/$name.log" | sed 's/^/    /'
   fi
