@@ -21,7 +21,7 @@ CHIP_RATE = {0: 1.023e6, 1: 0.511e6}
 BAND_RATE = {0: GPS_RATE, 1: GLO_RATE}
 
 # Profiles as tabled in the loop specification
-PULL_IN = dict(order=2, k=(762921, 942405, 0), f=(43198337, 273745), kd=439805, ms=1)
+PULL_IN = dict(order=2, k=(762921, 942405, 0), f=(64949878, 0), kd=879609, ms=1)
 DYNAMIC = dict(order=3, k=(4658893, 11457992, 101799), f=(10687488, 16888), kd=109951, ms=5, loss_s=0.5)
 
 results = []
@@ -162,6 +162,27 @@ def check_discriminators(rng):
     record("DLL discriminator bias", abs(np.mean(error)) <= DLL_BIAS_BOUND,
            f"mean DD - float {np.mean(error):.2f} of 2^-15 over {count} tap sets (largest single {np.max(np.abs(error)):.0f}), "
            f"bound {DLL_BIAS_BOUND}")
+
+
+# C/N0 LANES
+def check_cn0_lanes(rng):
+    """The change and the correlation of two prompts stay within the lanes and the operand width."""
+    count = 200_000
+    pi, pq = random_taps(rng, count)
+    qi, qq = random_taps(rng, count)
+    (ni, nq), sh = normalize([pi, pq])
+    (mi, mq), sl = normalize([qi, qq])
+    dot = ni * mi + nq * mq
+    sign = np.where(dot < 0, -1, 1)
+    change_i = (ni << sh) - sign * (mi << sl)
+    change_q = (nq << sh) - sign * (mq << sl)
+    change = np.maximum(np.abs(change_i), np.abs(change_q))
+    x_d = (change_i * change_i + change_q * change_q) >> 1
+    x_c = np.abs(dot) << (sh + sl)
+    record("C/N0 change operand", np.max(change) < 2 ** 29,
+           f"largest |DI|, |DQ| 2^{np.log2(np.max(change)):.2f} over {count} pairs, signed 30-bit operand")
+    record("C/N0 lanes", max(np.max(x_d), np.max(x_c)) < 2 ** 54,
+           f"largest x_D 2^{np.log2(np.max(x_d)):.2f}, x_C 2^{np.log2(np.max(x_c)):.2f}, specification bound 2^54 in 57-bit lanes")
 
 
 # FILTERS
@@ -340,6 +361,7 @@ def check_carrier_step():
 def main():
     rng = np.random.default_rng(1)
     check_discriminators(rng)
+    check_cn0_lanes(rng)
     check_filters()
     check_code_loop()
     check_carrier_step()

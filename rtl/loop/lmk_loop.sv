@@ -158,14 +158,14 @@ module lmk_loop
   end
 
   // WINDOW RESPONSES
-  logic                   read_q;
-  logic      [SLOT_W-1:0] read_slot_q;
-  logic      [       3:0] read_word_q;
-  logic                   read_write_q;
-  unit_rsp_t              rsp_q;
-  logic      [      31:0] rdata;
-  logic                   sticky;
-  logic   [REFUSED_W-1:0] refused_count;
+  logic                      read_q;
+  logic      [   SLOT_W-1:0] read_slot_q;
+  logic      [          3:0] read_word_q;
+  logic                      read_write_q;
+  unit_rsp_t                 rsp_q;
+  logic      [         31:0] rdata;
+  logic                      sticky;
+  logic      [REFUSED_W-1:0] refused_count;
 
   always_comb begin
     rdata = '0;

@@ -24,7 +24,7 @@ module lmk_loop_core
     output loop_state_t              ram_wdata_o,
     input  loop_state_t              ram_rdata_i,
     output logic                     init_done_o,
-    output logic                     host_ready_o,  // the port is free for the window next cycle
+    output logic                     host_ready_o, // the port is free for the window next cycle
 
     // Commit
     output rate_commit_t              commit_o,
@@ -264,54 +264,14 @@ module lmk_loop_core
       .pair_zero_o    (pair_zero)
   );
 
-  // SHARED CORDIC AND MULTIPLIER
-  logic                          cordic_valid;
-  logic                          cordic_rotate;
-  logic signed [CORDIC_XY_W-1:0] cordic_x;
-  logic signed [CORDIC_XY_W-1:0] cordic_y;
-  logic signed [ CORDIC_Z_W-1:0] cordic_z;
-  logic                          cordic_valid_out;
-  logic signed [CORDIC_XY_W-1:0] cordic_x_out;
-  logic signed [CORDIC_XY_W-1:0] cordic_y_out;
-  logic signed [ CORDIC_Z_W-1:0] cordic_z_out;
-  logic                          mul_valid;
-  logic signed [      MUL_W-1:0] mul_a;
-  logic signed [      MUL_W-1:0] mul_b;
-  logic                          mul_valid_out;
+  // SHARED MULTIPLIER PRODUCT
   logic signed [     PROD_W-1:0] product;
-
-  lmk_loop_cordic u_cordic (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (cordic_valid),
-      .rotate_i(cordic_rotate),
-      .x_i     (cordic_x),
-      .y_i     (cordic_y),
-      .z_i     (cordic_z),
-      .valid_o (cordic_valid_out),
-      .x_o     (cordic_x_out),
-      .y_o     (cordic_y_out),
-      .z_o     (cordic_z_out)
-  );
-
-  lmk_loop_mul u_mul (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(mul_valid),
-      .a_i    (mul_a),
-      .b_i    (mul_b),
-      .valid_o(mul_valid_out),
-      .p_o    (product)
-  );
 
   // PIPELINE REGISTERS
   logic signed [    ANGLE_W-1:0] angle_q;
-  logic signed [CORDIC_XY_W-1:0] mag_early_q;
-  logic signed [CORDIC_XY_W-1:0] mag_late_q;
   logic signed [      AMB_W-1:0] amb_q;
   logic signed [ PLL_DISC_W-1:0] pll_disc_q;
   logic signed [ FLL_DISC_W-1:0] fll_disc_q;
-  logic signed [ CORDIC_Z_W-1:0] theta_q;
   logic signed [ DLL_DISC_W-1:0] dll_disc_q;
 
   // LOCK AND FILTER RESULTS
@@ -343,42 +303,44 @@ module lmk_loop_core
   logic signed [ CODE_INT_W-1:0] code_int;
   logic        [AVG_COUNT_W-1:0] avg_count;
 
-  // OPERANDS AND PROMPT PRODUCTS
-  logic signed [MUL_W-1:0] dot_q;
+  // DISCRIMINATORS AND OPERANDS
+  logic signed [      MUL_W-1:0] dot_q;
 
-  lmk_loop_operands u_operands (
+  lmk_loop_disc u_disc (
       .clk_i          (clk_i),
       .active_i       (dump_job),
       .cycle_i        (cycle_q),
-      .profile_i      (profile),
+      .pll_k_i        (profile.pll_k),
+      .fll_k_i        (profile.fll_k),
+      .dll_k_i        (profile.dll_k),
       .band_i         (entry_q.band),
       .fdma_i         (entry_q.fdma),
       .prev_i_i       (state_q.prev_i),
       .prev_q_i       (state_q.prev_q),
       .norm_i_i       (norm_i),
       .norm_q_i       (norm_q),
-      .product_i      (product),
-      .pll_disc_i     (pll_disc_q),
-      .fll_disc_i     (fll_disc_q),
-      .dll_disc_i     (dll_disc_q),
-      .mag_early_i    (mag_early_q),
-      .mag_late_i     (mag_late_q),
-      .theta_i        (theta_q),
+      .rst_ni         (rst_ni),
+      .product_o      (product),
+      .prev_angle_i   (state_q.prev_angle),
+      .amb_i          (state_q.amb),
+      .step_before_i  (state_q.step_before),
+      .fll_disc_last_i(state_q.fll_disc),
+      .pulled_i       (state_q.pulled),
+      .ambiguity_i    (ambiguity_q),
+      .length_i       (length_q),
+      .pair_zero_i    (pair_zero),
       .delta_i        (delta),
       .log_ratio_i    (log_ratio),
       .code_frac_i    (code_frac),
       .samples_i      (samples),
       .change_i_i     (change_i),
       .change_q_i     (change_q),
-      .mul_valid_o    (mul_valid),
-      .mul_a_o        (mul_a),
-      .mul_b_o        (mul_b),
-      .cordic_valid_o (cordic_valid),
-      .cordic_rotate_o(cordic_rotate),
-      .cordic_x_o     (cordic_x),
-      .cordic_y_o     (cordic_y),
-      .cordic_z_o     (cordic_z),
-      .dot_o          (dot_q)
+      .dot_o          (dot_q),
+      .angle_o        (angle_q),
+      .amb_o          (amb_q),
+      .pll_disc_o     (pll_disc_q),
+      .fll_disc_o     (fll_disc_q),
+      .dll_disc_o     (dll_disc_q)
   );
 
   // LOCK DETECTORS AND C/N0
@@ -427,50 +389,6 @@ module lmk_loop_core
       .lost_event_o    (lost_event),
       .pulled_o        (pulled)
   );
-
-  // DISCRIMINATORS
-  always_ff @(posedge clk_i) begin
-    if (dump_job) begin
-      if (at(cycle_q, 22)) angle_q <= ANGLE_W'(cordic_z_out);
-      if (at(cycle_q, 23)) begin
-        logic signed [ANGLE_W+2:0] diff;
-        logic signed [        3:0] count;
-        logic signed [  AMB_W+1:0] amb;
-        mag_early_q <= cordic_x_out;
-        diff = (ANGLE_W + 3)'(angle_q) - (ANGLE_W + 3)'(state_q.prev_angle)
-             + ((ANGLE_W + 3)'(state_q.step_before) <<< 4);
-        count = 4'((diff + (ANGLE_W + 3)'(QUARTER)) >>> 19);
-        amb = (AMB_W + 2)'(state_q.amb) - (AMB_W + 2)'(count);
-        if (!ambiguity_q) begin
-          amb = '0;
-        end else if (amb > (AMB_W + 2)'(31)) begin
-          amb = (AMB_W + 2)'(31);
-        end else if (amb < -(AMB_W + 2)'(32)) begin
-          amb = -(AMB_W + 2)'(32);
-        end
-        amb_q      <= AMB_W'(amb);
-        pll_disc_q <= (PLL_DISC_W'(amb) <<< 19) + PLL_DISC_W'(angle_q);
-      end
-      if (at(cycle_q, 24)) mag_late_q <= cordic_x_out;
-      // Four-quadrant angle in 1 ms pull-in, for an error of an eighth cycle or more in this
-      // reading and the last
-      if (at(cycle_q, 30)) begin
-        logic signed [FLL_DISC_W-1:0] angle;
-        logic                         wide;
-        logic                         wide_before;
-        angle = FLL_DISC_W'(cordic_z_out);
-        wide = (angle >= FLL_DISC_W'(EIGHTH)) || (angle <= -FLL_DISC_W'(EIGHTH));
-        wide_before = (state_q.fll_disc >= FLL_DISC_W'(EIGHTH))
-                   || (state_q.fll_disc <= -FLL_DISC_W'(EIGHTH));
-        if ((length_q == LEN_W'(1)) && !state_q.pulled && dot_q[MUL_W-1] && wide && wide_before) begin
-          angle = (angle > 0) ? angle - FLL_DISC_W'(HALF) : angle + FLL_DISC_W'(HALF);
-        end
-        fll_disc_q <= angle + (FLL_DISC_W'(state_q.step_before) <<< 4);
-      end
-      if (at(cycle_q, 42)) theta_q <= cordic_z_out;
-      if (at(cycle_q, 60)) dll_disc_q <= pair_zero ? '0 : -DLL_DISC_W'(cordic_y_out);
-    end
-  end
 
   // FILTERS
   // At 1 ms the FLL hands the carrier to the PLL for good once the slot has locked, because its
@@ -709,14 +627,6 @@ module lmk_loop_core
               commit_rsp_i.valid |-> waiting_q || (commit_q.valid && commit_ready_i), clk_i, rst_ni)
   `LMK_ASSERT(DumpWithinBudget, job_cycles_q < 9'(LOOP_BUDGET), clk_i, rst_ni)
   `LMK_ASSERT(CloneNotOverrun, clone_i.valid |-> !clone_q[CLONE_DEPTH-1].valid || clone_done,
-              clk_i, rst_ni)
-  `LMK_ASSERT(CordicResultOnSchedule, dump_job && (at(cycle_q, 22) || at(cycle_q, 30) || at(
-                                      cycle_q, 42) || at(cycle_q, 60)) |-> cordic_valid_out, clk_i,
-              rst_ni)
-  `LMK_ASSERT(ProductOnSchedule, dump_job && (at(cycle_q, 28) || at(cycle_q, 48) || at(cycle_q, 65
-                                 ) || at(cycle_q, 71)) |-> mul_valid_out, clk_i, rst_ni)
-  `LMK_ASSERT(DllOutputInRange, dump_job && at(cycle_q, 60
-                                ) |-> (cordic_y_out < 20'sd33000) && (cordic_y_out > -20'sd33000),
               clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(CommitValidKnown, commit_o.valid, clk_i, rst_ni)
   `LMK_ASSERT(HostReadyPortFree, host_ready_q |-> !ram_req_o, clk_i, rst_ni)

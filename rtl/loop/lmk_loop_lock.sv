@@ -21,7 +21,7 @@ module lmk_loop_lock
     input  logic        [    POWER_W-1:0] power_q_i,
     input  logic        [    POWER_W-1:0] power_diff_i,      // PD
     input  logic        [    POWER_W-1:0] power_corr_i,      // signed
-    input  logic                          high_snr_i,          // 3 PC > 2 PT before this dump
+    input  logic                          high_snr_i,        // 3 PC > 2 PT before this dump
     input  logic        [AVG_COUNT_W-1:0] avg_count_i,
     input  logic        [      LEN_W-1:0] len_last_i,        // NL of the slot's state
     input  logic        [    TIMER_W-1:0] timer_i,
@@ -101,8 +101,11 @@ module lmk_loop_lock
         AVG_COUNT_W'(AVG_SHIFT + 1) : avg_count_i;
 
     assign diff_low[lane] = {1'b0, new_q[lane][LOW_W-1:0]} - {1'b0, old_q[lane][LOW_W-1:0]};
-    assign diff_high[lane] = (HIGH_W + 2)'($signed(new_q[lane][POWER_W-1:LOW_W])) -
-        (HIGH_W + 2)'($signed(old_q[lane][POWER_W-1:LOW_W])) - (HIGH_W + 2)'(diff_low_q[lane][LOW_W]);
+    assign diff_high[lane] = (HIGH_W + 2)'($signed(
+        new_q[lane][POWER_W-1:LOW_W]
+    )) - (HIGH_W + 2)'($signed(
+        old_q[lane][POWER_W-1:LOW_W]
+    )) - (HIGH_W + 2)'(diff_low_q[lane][LOW_W]);
     assign sum_low[lane] = {1'b0, old_q[lane][LOW_W-1:0]} + {1'b0, step_q[lane][LOW_W-1:0]};
     assign sum_high[lane] = old_q[lane][POWER_W-1:LOW_W] + step_q[lane][POWER_W-1:LOW_W] +
         HIGH_W'(sum_low_q[lane][LOW_W]);
@@ -128,21 +131,21 @@ module lmk_loop_lock
   // correlation takes, and squared on the shared multiplier.
   localparam int unsigned CHANGE_W = NORM_W + 14;
 
-  logic        [    POWER_W-1:0] power_i_raw_q;
-  logic        [    POWER_W-1:0] power_q_raw_q;
-  logic signed [        MUL_W:0] corr_raw_q;
-  logic        [    POWER_W-1:0] corr_new_q;
-  logic signed [   CHANGE_W-1:0] change_i_q;
-  logic signed [   CHANGE_W-1:0] change_q_q;
-  logic        [    POWER_W-1:0] change_part_q;
-  logic        [    POWER_W-1:0] diff_new_q;
-  logic                          same_len;
-  logic                          take_abs;
-  logic                          flip;
-  logic signed [   CHANGE_W-1:0] prompt_i_scaled;
-  logic signed [   CHANGE_W-1:0] prompt_q_scaled;
-  logic signed [   CHANGE_W-1:0] prev_i_scaled;
-  logic signed [   CHANGE_W-1:0] prev_q_scaled;
+  logic        [ POWER_W-1:0] power_i_raw_q;
+  logic        [ POWER_W-1:0] power_q_raw_q;
+  logic signed [     MUL_W:0] corr_raw_q;
+  logic        [ POWER_W-1:0] corr_new_q;
+  logic signed [CHANGE_W-1:0] change_i_q;
+  logic signed [CHANGE_W-1:0] change_q_q;
+  logic        [ POWER_W-1:0] change_part_q;
+  logic        [ POWER_W-1:0] diff_new_q;
+  logic                       same_len;
+  logic                       take_abs;
+  logic                       flip;
+  logic signed [CHANGE_W-1:0] prompt_i_scaled;
+  logic signed [CHANGE_W-1:0] prompt_q_scaled;
+  logic signed [CHANGE_W-1:0] prev_i_scaled;
+  logic signed [CHANGE_W-1:0] prev_q_scaled;
 
   assign same_len = !init_i && (int_len_i == len_last_i);
   assign take_abs = (int_len_i >= LEN_W'(ABS_LEN)) || high_snr_i;
@@ -221,7 +224,7 @@ module lmk_loop_lock
   // The slot is strong for the next dump when PC > 2 PD.
   logic signed [  POWER_W:0] corr;
   logic        [    LOW_W:0] excess_low;
-  logic        [  HIGH_W+1:0] excess_high;
+  logic        [ HIGH_W+1:0] excess_high;
   logic        [    LOW_W:0] excess_low_q;
   logic                      high_snr_q;
   logic        [        5:0] lead_signal_q;
@@ -253,7 +256,7 @@ module lmk_loop_lock
       if (at_cycle(cycle_i, 42)) begin
         log_signal_q <= log_value(avg_q[LANE_CORR], lead_signal_q);
         log_noise_q  <= log_value(avg_q[LANE_DIFF], lead_noise_q);
-        high_snr_q     <= !excess_high[HIGH_W+1] && ({excess_high, excess_low_q[LOW_W-1:0]} != '0);
+        high_snr_q   <= !excess_high[HIGH_W+1] && ({excess_high, excess_low_q[LOW_W-1:0]} != '0);
       end
       if (at_cycle(cycle_i, 43)) begin
         log_ratio_q <= $signed({1'b0, log_signal_q}) - $signed({1'b0, log_noise_q}) +

@@ -9,6 +9,7 @@ import numpy as np
 SAMPLES_PER_MS = 10000  # GPS band samples, the filter's rate unit
 BETA_THIRD = 1.04
 BETA_SECOND = 0.625
+BETA_FIRST = 0.25
 DLL_INTEGRAL = 1024
 
 
@@ -31,6 +32,11 @@ def fll_second(rho):
     matrix = np.array([[(rho + 1) * (rho - 1), rho * (rho + 1)], [2 * rho, 2 * rho + 1]])
     rhs = np.array([-2 * rho * rho * (rho - 1) ** 2, -(8 * rho ** 3 - 12 * rho * rho + 4 * rho)])
     return tuple(float(v) for v in np.linalg.solve(matrix, rhs))
+
+
+def fll_first(rho):
+    """First-order FLL under the second-order PLL, with A left at zero."""
+    return 2 * rho * rho * (1 - rho) / (1 + rho), 0.0
 
 
 def closed_loop_poly(kappa, phi):
@@ -60,7 +66,13 @@ def profile(pll_order, pll_bn, fll_bn, dll_bn, int_len, spacing, lock_db, loss_m
         kappa = pll_third(math.exp(-pll_bn * t / BETA_THIRD))
     else:
         kappa = pll_second(math.exp(-pll_bn * t / BETA_SECOND))
-    phi = fll_second(math.exp(-fll_bn * t / BETA_SECOND)) if fll_bn > 0 else (0.0, 0.0)
+    # The FLL is one order below the PLL.
+    if fll_bn <= 0:
+        phi = (0.0, 0.0)
+    elif pll_order == 3:
+        phi = fll_second(math.exp(-fll_bn * t / BETA_SECOND))
+    else:
+        phi = fll_first(math.exp(-fll_bn * t / BETA_FIRST))
     offset = (spacing if spacing else 8) / 8
     kappa_dll = 4 * dll_bn * t
     regs = {
@@ -74,7 +86,11 @@ def profile(pll_order, pll_bn, fll_bn, dll_bn, int_len, spacing, lock_db, loss_m
         "lock_threshold": round(lock_db * 256),
         "loss_time": loss_ms,
     }
-    radius = max(abs(np.roots(closed_loop_poly(kappa, phi).c)))
+    roots = np.roots(closed_loop_poly(kappa, phi).c)
+    if kappa[2] == 0 and phi[1] == 0:
+        # A never moves, so its root at 1 is not excited
+        roots = np.delete(roots, np.argmin(abs(roots - 1)))
+    radius = max(abs(roots))
     dll_radius = max(abs(np.roots(dll_poly(kappa_dll).c)))
     return kappa, phi, regs, radius, dll_radius
 
@@ -103,7 +119,7 @@ def main():
         print("log2(1000/len) x 256:", log_len)
         return
     examples = [
-        ("pull-in", 2, 15.0, 8.0, 2.0, 1, 4, 26.0, 100),
+        ("pull-in", 2, 15.0, 10.0, 4.0, 1, 4, 26.0, 100),
         ("dynamic", 3, 30.0, 2.0, 0.5, 5, 4, 26.0, 500),
     ]
     for name, order, pll_bn, fll_bn, dll_bn, int_len, spacing, lock_db, loss_ms in examples:

@@ -10,46 +10,6 @@ module tb_loop;
   localparam int unsigned BUDGET = 400;
   localparam int unsigned DUMP_CYCLES = 73;  // LOOP_DUMP_CYCLES of the specification
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  `include "lmk_watchdog.svh"
-
-  dump_t        dump;
-  logic         dump_take;
-  clone_event_t clone;
-  loop_cfg_t    cfg;
-  rate_commit_t commit;
-  logic         commit_ready;
-  commit_rsp_t  commit_rsp;
-  unit_req_t    reg_req;
-  logic         reg_ready;
-  unit_rsp_t    reg_rsp;
-  logic         init_done;
-  logic         lock_lost;
-  logic         overflow;
-
-  lmk_loop dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .dump_i         (dump),
-      .dump_take_i    (dump_take),
-      .clone_i        (clone),
-      .cfg_i          (cfg),
-      .commit_o       (commit),
-      .commit_ready_i (commit_ready),
-      .commit_rsp_i   (commit_rsp),
-      .reg_req_i      (reg_req),
-      .reg_req_ready_o(reg_ready),
-      .reg_rsp_o      (reg_rsp),
-      .init_done_o    (init_done),
-      .lock_lost_o    (lock_lost),
-      .overflow_o     (overflow)
-  );
-
   int errors = 0;
 
   function automatic void fail(string text);
@@ -57,55 +17,44 @@ module tb_loop;
     $error("%s", text);
   endfunction
 
+  `include "loop/loop_harness.svh"
+
   // COMMIT PORT MODEL
-  // Ready is random with the given percentage. Each accepted commit is answered after 0 to
-  // rsp_delay_max cycles and refused while refuse_count is above zero for its slot.
+  // Each accepted commit is answered after 0 to rsp_delay_max cycles and refused while
+  // refuse_count is above zero for its slot.
   typedef struct {
     rate_commit_t    commit;
     longint unsigned cycle;
     time             at;
   } seen_commit_t;
 
-  int unsigned     ready_percent = 100;
   int unsigned     rsp_delay_max = 0;
   int              refuse_slot = -1;
   int unsigned     refuse_count = 0;
   seen_commit_t    commits             [$];
-  longint unsigned cycle_count = 0;
-  int unsigned     rsp_wait = 0;
-  logic            rsp_pending = 1'b0;
-  logic            rsp_refused = 1'b0;
 
-  always @(posedge clk) cycle_count++;
+  function automatic bit refuse_commit(rate_commit_t c);
+    if ((int'(c.slot) != refuse_slot) || (refuse_count == 0)) return 1'b0;
+    refuse_count--;
+    return 1'b1;
+  endfunction
 
-  always @(negedge clk) begin
-    commit_ready <= ($urandom_range(99) < ready_percent);
-  end
+  function automatic int unsigned response_delay(bit refused);
+    return $urandom_range(rsp_delay_max);
+  endfunction
+
+  function automatic void commit_taken(rate_commit_t c);
+    seen_commit_t item;
+    item.commit = c;
+    item.cycle = cycle_count;
+    item.at = $time;
+    commits.push_back(item);
+  endfunction
 
   always @(posedge clk) begin
-    commit_rsp <= '0;
-    if (!rst_n) rsp_pending <= 1'b0;
-    if (rst_n && rsp_pending) begin
-      if (rsp_wait == 0) begin
-        commit_rsp.valid <= 1'b1;
-        commit_rsp.refused <= rsp_refused;
-        rsp_pending <= 1'b0;
-      end else begin
-        rsp_wait--;
-      end
-    end
-    if (rst_n && commit.valid && commit_ready) begin
-      seen_commit_t item;
-      item.commit = commit;
-      item.cycle = cycle_count;
-      item.at = $time;
-      commits.push_back(item);
-      if (rsp_pending) fail("commit accepted while a response is still owed");
-      rsp_pending <= 1'b1;
-      rsp_wait = $urandom_range(rsp_delay_max);
-      rsp_refused <= (int'(commit.slot) == refuse_slot) && (refuse_count > 0);
-      if ((int'(commit.slot) == refuse_slot) && (refuse_count > 0)) refuse_count--;
-    end
+    cycle_count++;
+    answer_response();
+    answer_accept();
   end
 
   // MONITORS
@@ -275,9 +224,9 @@ module tb_loop;
     cfg.profile[0].pll_k[0] = 32'd762921;
     cfg.profile[0].pll_k[1] = 32'd942405;
     cfg.profile[0].pll_k[2] = 32'd0;
-    cfg.profile[0].fll_k[0] = 32'd43198337;
-    cfg.profile[0].fll_k[1] = 32'd273745;
-    cfg.profile[0].dll_k = 32'd439805;
+    cfg.profile[0].fll_k[0] = 32'd64949878;
+    cfg.profile[0].fll_k[1] = 32'd0;
+    cfg.profile[0].dll_k = 32'd879609;
     cfg.profile[0].lock_threshold = 16'd0;
     cfg.profile[0].loss_time = 16'd0;
     cfg.profile[1].pll_order = 2'd3;
@@ -493,69 +442,53 @@ module tb_loop;
   // Integer rules of the specification for a slot whose prompt fits in 16 bits (shift 0).
   longint ref_pi;
   longint ref_pq;
-  longint ref_pt;
+  longint ref_pc;
   longint ref_pd;
-  longint ref_ml;
+  longint ref_prev_i;
+  longint ref_prev_q;
   int     ref_nl;
   int     ref_count;
   int     ref_timer;
   bit     ref_lost;
 
-  // Magnitude x of V(i << 2, q << 2), iterations written out from the CORDIC rule
-  function automatic longint ref_magnitude(input int i, input int q);
-    longint x;
-    longint y;
-    longint x_shift;
-    longint y_shift;
-    x = longint'(i) * 4;
-    y = longint'(q) * 4;
-    if (x < 0) begin
-      x = -x;
-      y = -y;
-    end
-    for (int k = 0; k < 16; k++) begin
-      x_shift = x >>> k;
-      y_shift = y >>> k;
-      if (y >= 0) begin
-        x = x + y_shift;
-        y = y - x_shift;
-      end else begin
-        x = x - y_shift;
-        y = y + x_shift;
-      end
-    end
-    return x;
-  endfunction
-
   // The initializing and PRIME dumps take the powers as they are, then the weight halves per
-  // dump down to 1/16.
+  // dump down to 1/16. The prompts stay below 2^15, so every shift is zero.
   function automatic void ref_update(input int i, input int q, input int len, input bit init,
                                      input bit seed);
     longint xi;
     longint xq;
-    longint xt;
     longint xd;
-    longint mag;
-    xi  = longint'(i) * i;
-    xq  = longint'(q) * q;
-    mag = ref_magnitude(i, q);
-    xt  = (mag * mag) >>> 8;
-    if (init) xd = 0;
-    else if (len == ref_nl) xd = ((mag - ref_ml) * (mag - ref_ml)) >>> 8;
-    else xd = ref_pd;
+    longint xc;
+    longint dot;
+    longint sign;
+    xi   = longint'(i) * i;
+    xq   = longint'(q) * q;
+    dot  = ref_prev_i * i + ref_prev_q * q;
+    sign = ((len >= 5 || ref_pc > 2 * ref_pd) && dot < 0) ? -1 : 1;
+    if (init) begin
+      xc = 0;
+      xd = 0;
+    end else if (len == ref_nl) begin
+      xc = sign * dot;
+      xd = ((i - sign * ref_prev_i) ** 2 + (q - sign * ref_prev_q) ** 2) >> 1;
+    end else begin
+      xc = ref_pc;
+      xd = ref_pd;
+    end
     if (seed) begin
       ref_pi = xi;
       ref_pq = xq;
-      ref_pt = xt;
       ref_pd = xd;
+      ref_pc = xc;
     end else begin
       ref_pi = ref_pi + ((xi - ref_pi) >>> ref_count);
       ref_pq = ref_pq + ((xq - ref_pq) >>> ref_count);
-      ref_pt = ref_pt + ((xt - ref_pt) >>> ref_count);
-      ref_pd = ref_pd + ((xd - ref_pd) >>> ref_count);
+      ref_pd = ref_pd + ((xd - ref_pd) >>> ((ref_count == 4) ? 5 : ref_count));
+      ref_pc = ref_pc + ((xc - ref_pc) >>> ((ref_count == 4) ? 5 : ref_count));
     end
     ref_count = seed ? 0 : ((ref_count < 4) ? ref_count + 1 : 4);
-    ref_ml = mag;
+    ref_prev_i = i;
+    ref_prev_q = q;
     ref_nl = len;
   endfunction
 
@@ -570,14 +503,12 @@ module tb_loop;
   endfunction
 
   function automatic int ref_cn0(input int int_len);
-    longint signal;
     longint scaled;
     int l;
     int lt;
-    signal = ref_pt - ref_pd;
-    if ((signal <= 0) || (ref_pd == 0)) return 0;
+    if ((ref_pc <= 0) || (ref_pd == 0)) return 0;
     lt = int'($floor(256.0 * $ln(1000.0 / int_len) / $ln(2.0) + 0.5));
-    l = ref_log(signal) - ref_log(ref_pd) + lt;
+    l = ref_log(ref_pc) - ref_log(ref_pd) + lt;
     scaled = (longint'(l) * 3083) >>> 10;
     if (scaled < 0) return 0;
     if (scaled > 65535) return 65535;
@@ -894,7 +825,7 @@ module tb_loop;
     ref_timer = 0;
     ref_lost = 0;
     // Strong prompt
-    // The prompt's length varies by a few units, which the magnitude differences see as noise.
+    // The prompt's length and its quadrature part vary, which the correlation sees as noise.
     for (int n = 0; n < 20; n++) begin
       a.pp_i = 3000 + ((n * 37) % 61) - 30;
       a.pp_q = (n % 2) ? 150 : -150;
@@ -908,7 +839,7 @@ module tb_loop;
     read(30, 0, status);
     read(30, 1, rdata);
     expected_cn0 = ref_cn0(1);
-    exact_db = 10.0 * $log10(real'(ref_pt - ref_pd) / (real'(ref_pd) * 1.0e-3));
+    exact_db = 10.0 * $log10(real'(ref_pc) / (real'(ref_pd) * 1.0e-3));
     if (rdata != 32'(expected_cn0)) fail($sformatf("C/N0 %0d, reference %0d", rdata, expected_cn0));
     if ((real'(rdata) / 256.0 - exact_db > 0.6) || (exact_db - real'(rdata) / 256.0 > 0.6)) begin
       fail($sformatf("C/N0 %0.2f dB-Hz against %0.2f", real'(rdata) / 256.0, exact_db));
@@ -979,9 +910,10 @@ module tb_loop;
   endtask
 
   // TEST: C/N0 WITH NOISE
-  // An open-loop prompt of known C/N0 with a random phase error of 0.2 rad rms, which keeps the
-  // slot in phase lock. The mean reading must lie within 2 dB of the C/N0 that set the noise,
-  // and power lock must hold at the worked threshold. The prompt grows with the length as a
+  // An open-loop prompt of known C/N0 with a phase error of 0.2 rad rms that varies as a sine over
+  // 200 dumps, as a loop's error does. The mean reading must lie within 2 dB of the C/N0 that set
+  // the noise, and power lock must hold at the worked threshold from 35 dB-Hz. Noise alone must
+  // read at least 2 dB below the threshold on average. The prompt grows with the length as a
   // correlator's does, so the normalization shift changes between cases and within them.
   function automatic real gauss();
     real u1;
@@ -994,13 +926,14 @@ module tb_loop;
   task automatic test_cn0_noise();
     localparam int DUMPS = 400;
     localparam int SETTLE = 40;
-    int lengths[3] = '{1, 5, 20};
-    int levels[4] = '{35, 40, 45, 50};
+    localparam real THRESHOLD_DB = 26.0;
+    int lengths[4] = '{1, 5, 10, 20};
+    int levels[7] = '{25, 30, 35, 40, 45, 50, 0};  // 0 for noise alone
     int generation;
     // The budget test left the slot at generation 6, so each case starts a newer one.
     generation = 7;
-    for (int li = 0; li < 3; li++) begin
-      for (int ci = 0; ci < 4; ci++) begin
+    for (int li = 0; li < 4; li++) begin
+      for (int ci = 0; ci < 7; ci++) begin
         dump_args_t a;
         logic [31:0] rdata;
         logic [31:0] status;
@@ -1014,9 +947,7 @@ module tb_loop;
         real sigma;
         real sum_db;
         real mean_db;
-        real quad_i;
-        real quad_q;
-        real quad_sum_db;
+        real start_phase;
         len = lengths[li];
         seconds = real'(len) * 1.0e-3;
         a = default_args(20, generation % 16);
@@ -1026,26 +957,26 @@ module tb_loop;
         a.next_len = len;
         a.epoch = 32'd50000;
         amplitude = 20000.0 * real'(len);
-        sigma = amplitude / $sqrt(2.0 * (10.0 ** (real'(levels[ci]) / 10.0)) * seconds);
+        if (levels[ci] > 0) begin
+          sigma = amplitude / $sqrt(2.0 * (10.0 ** (real'(levels[ci]) / 10.0)) * seconds);
+        end else begin
+          sigma = amplitude / 4.0;
+          amplitude = 0.0;
+        end
+        start_phase = 2.0 * PI * real'($urandom_range(999)) / 1000.0;
         base = commits.size();
         readings = 0;
         power_locked = 0;
         phase_locked = 0;
         sum_db = 0.0;
-        quad_sum_db = 0.0;
-        quad_i = 0.0;
-        quad_q = 0.0;
         for (int n = 0; n < DUMPS; n++) begin
           real phase;
-          phase  = 0.2 * gauss();
+          phase  = 0.2 * $sqrt(2.0) * $sin(start_phase + 2.0 * PI * real'(n) / 200.0);
           a.pp_i = int'(amplitude * $cos(phase) + sigma * gauss());
           a.pp_q = int'(amplitude * $sin(phase) + sigma * gauss());
           a.first = (n == 0);
           send(make_dump(a));
           a.epoch += len;
-          // The quadrature-power estimate, for comparison only
-          quad_i += (real'(a.pp_i) ** 2 - quad_i) / ((n < 16) ? real'(n + 1) : 16.0);
-          quad_q += (real'(a.pp_q) ** 2 - quad_q) / ((n < 16) ? real'(n + 1) : 16.0);
           wait_commits(base + n + 1, 500);
           if (commits.size() != base + n + 1) begin
             fail($sformatf("noise test dump %0d without a commit", n));
@@ -1056,25 +987,26 @@ module tb_loop;
             sum_db += real'(rdata) / 256.0;
             power_locked += status[1];
             phase_locked += status[0];
-            if (quad_i > quad_q) begin
-              quad_sum_db += 10.0 * $log10((quad_i - quad_q) / (2.0 * quad_q * seconds));
-            end
             readings++;
           end
         end
         mean_db = sum_db / real'(readings);
-        if ((mean_db - real'(levels[ci]) > 2.0) || (real'(levels[ci]) - mean_db > 2.0)) begin
+        if (levels[ci] == 0) begin
+          if (mean_db > THRESHOLD_DB - 2.0) begin
+            fail($sformatf("noise alone at %0d ms reads %0.2f dB-Hz on average, less than 2 dB below %0.0f",
+                           len, mean_db, THRESHOLD_DB));
+          end
+        end else if ((mean_db - real'(levels[ci]) > 2.0) || (real'(levels[ci]) - mean_db > 2.0)) begin
           fail($sformatf("C/N0 %0d dB-Hz at %0d ms reads %0.2f on average", levels[ci], len,
                          mean_db));
         end
-        if (power_locked * 10 < readings * 9) begin
+        if (levels[ci] >= 35 && power_locked * 10 < readings * 9) begin
           fail($sformatf("C/N0 %0d dB-Hz at %0d ms: power lock on %0d of %0d dumps", levels[ci],
                          len, power_locked, readings));
         end
         $display("C/N0 noise %0d ms, %0d dB-Hz: mean reading %0.2f, %s", len, levels[ci], mean_db,
-                 $sformatf("power lock %0d/%0d, phase lock %0d/%0d, quadrature-power estimate %0.2f",
-                           power_locked, readings, phase_locked, readings,
-                           quad_sum_db / real'(readings)));
+                 $sformatf("power lock %0d/%0d, phase lock %0d/%0d", power_locked, readings,
+                           phase_locked, readings));
       end
     end
   endtask

@@ -11,46 +11,8 @@ module tb_loop_closed;
   localparam int unsigned COMMIT_WAIT = 5000;
   localparam int unsigned IDLE_LATENCY = 74;
   localparam int unsigned DYNAMIC_LOSS_MS = 500;
-
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  `include "lmk_watchdog.svh"
-
-  dump_t        dump;
-  logic         dump_take;
-  clone_event_t clone;
-  loop_cfg_t    cfg;
-  rate_commit_t commit;
-  logic         commit_ready;
-  commit_rsp_t  commit_rsp;
-  unit_req_t    reg_req;
-  logic         reg_ready;
-  unit_rsp_t    reg_rsp;
-  logic         init_done;
-  logic         lock_lost;
-  logic         overflow;
-
-  lmk_loop dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .dump_i         (dump),
-      .dump_take_i    (dump_take),
-      .clone_i        (clone),
-      .cfg_i          (cfg),
-      .commit_o       (commit),
-      .commit_ready_i (commit_ready),
-      .commit_rsp_i   (commit_rsp),
-      .reg_req_i      (reg_req),
-      .reg_req_ready_o(reg_ready),
-      .reg_rsp_o      (reg_rsp),
-      .init_done_o    (init_done),
-      .lock_lost_o    (lock_lost),
-      .overflow_o     (overflow)
-  );
+  localparam int unsigned PULL_IN_MS = 600;
+  localparam real CN0_ERROR_DB = 2.0;
 
   int errors = 0;
 
@@ -58,6 +20,8 @@ module tb_loop_closed;
     errors++;
     $display("%%Error: %0t %s", $time, text);
   endfunction
+
+  `include "loop/loop_harness.svh"
 
   // PROFILES
   // Pull-in (0) and dynamic (1) as tabled in the loop specification
@@ -68,9 +32,9 @@ module tb_loop_closed;
     c.profile[0].pll_k[0] = 762921;
     c.profile[0].pll_k[1] = 942405;
     c.profile[0].pll_k[2] = 0;
-    c.profile[0].fll_k[0] = 43198337;
-    c.profile[0].fll_k[1] = 273745;
-    c.profile[0].dll_k = 439805;
+    c.profile[0].fll_k[0] = 64949878;
+    c.profile[0].fll_k[1] = 0;
+    c.profile[0].dll_k = 879609;
     c.profile[1].pll_order = 2'd3;
     c.profile[1].ambiguity = 1'b1;
     c.profile[1].fll = 1'b1;
@@ -84,10 +48,31 @@ module tb_loop_closed;
     c.profile[0].loss_time = 100;
     c.profile[1].lock_threshold = 6656;
     c.profile[1].loss_time = DYNAMIC_LOSS_MS;
+    // 10 ms and 20 ms tracking for the C/N0 table: PLL 10 and 8 Hz, FLL 1 Hz, DLL 0.5 Hz
+    for (int p = 2; p < 4; p++) begin
+      c.profile[p].pll_order = 2'd3;
+      c.profile[p].ambiguity = 1'b1;
+      c.profile[p].fll = 1'b1;
+      c.profile[p].dll_k = 109951;
+      c.profile[p].lock_threshold = 6656;
+      c.profile[p].loss_time = DYNAMIC_LOSS_MS;
+    end
+    c.profile[2].pll_k[0] = 3610717;
+    c.profile[2].pll_k[1] = 3203816;
+    c.profile[2].pll_k[2] = 9827;
+    c.profile[2].fll_k[0] = 5343744;
+    c.profile[2].fll_k[1] = 4222;
+    c.profile[3].pll_k[0] = 4820072;
+    c.profile[3].pll_k[1] = 3106451;
+    c.profile[3].pll_k[2] = 7297;
+    c.profile[3].fll_k[0] = 5071525;
+    c.profile[3].fll_k[1] = 3953;
     return c;
   endfunction
 
   // ENGINES
+  // The shared model of the engines and the scheduler elaborates in Verilator, but it advances on
+  // the whole design's front-end strobes and engine rounds, so the bench keeps its own engine.
   slot_engine      engines[NUM_SLOT];
 
   // COMMIT PORT AND MONITORS
@@ -99,11 +84,9 @@ module tb_loop_closed;
     bit              idle;    // nothing queued, processed or owed when taken
   } taken_t;
 
-  longint unsigned cycle_count = 0;
   taken_t          taken[$];
   int unsigned     outstanding = 0;
   int unsigned     queue_peak = 0;
-  longint unsigned last_rsp_cycle = 0;
   int unsigned     latency_max = 0;
   int unsigned     latency_min = 0;
   int unsigned     idle_late = 0;
@@ -113,24 +96,36 @@ module tb_loop_closed;
   int unsigned     lost_pulses = 0;
   int unsigned     drops = 0;
   bit              offered = 0;
-  int              rsp_wait = -1;
-  bit              rsp_refused;
 
-  always @(negedge clk) commit_ready <= $urandom_range(3) != 0;
+  // The engine of the slot applies the scheduler's refusal rules, and a response comes four to six
+  // cycles after an accepted commit.
+  function automatic bit refuse_commit(rate_commit_t c);
+    bit ok = 0;
+    if (engines[c.slot] != null) ok = engines[c.slot].take_commit(c);
+    if (!ok) begin
+      refusals++;
+      fail($sformatf("commit of slot %0d generation %0d refused by the scheduler rules", c.slot,
+                     c.generation));
+    end
+    return !ok;
+  endfunction
+
+  function automatic int unsigned response_delay(bit refused);
+    return refused ? 3 : 3 + $urandom_range(2);
+  endfunction
+
+  function automatic void commit_taken(rate_commit_t c);
+    offered = 0;
+  endfunction
+
+  initial ready_percent = 75;
 
   always @(posedge clk) begin
     cycle_count++;
-    commit_rsp <= '0;
+    answer_response();
     if (!rst_n) begin
-      rsp_wait = -1;
       offered = 0;
     end else begin
-      if (rsp_wait == 0) begin
-        commit_rsp.valid <= 1'b1;
-        commit_rsp.refused <= rsp_refused;
-        last_rsp_cycle = cycle_count + 1;
-      end
-      if (rsp_wait >= 0) rsp_wait--;
 
       if (dump_take && dump.valid) begin
         taken_t t;
@@ -171,19 +166,7 @@ module tb_loop_closed;
         end
       end
 
-      if (commit.valid && commit_ready) begin
-        bit ok = 0;
-        if (rsp_wait >= 0) fail("commit taken while a response is owed");
-        if (engines[commit.slot] != null) ok = engines[commit.slot].take_commit(commit);
-        if (!ok) begin
-          refusals++;
-          fail($sformatf("commit of slot %0d generation %0d refused by the scheduler rules",
-                         commit.slot, commit.generation));
-        end
-        rsp_refused = !ok;
-        rsp_wait = ok ? 3 + $urandom_range(2) : 3;
-        offered = 0;
-      end
+      answer_accept();
 
       if (lock_lost) lost_pulses++;
       if (overflow) drops++;
@@ -278,6 +261,10 @@ module tb_loop_closed;
     real         code_error;    // chips at arm
     real         freq_error;    // Hz at arm
     real         phase_error;   // cycles at arm
+    int          sign;          // of the arm errors, 0 for random
+    int unsigned cn0_from_ms;   // start of the C/N0 readings, 0 for none
+    int unsigned int_len;       // ms after the switch
+    int          fdma;          // GLONASS channel, below -8 for random
   } run_cfg_t;
 
   typedef struct {
@@ -296,7 +283,14 @@ module tb_loop_closed;
     int unsigned latency;
     real         cn0_end;
     int          amb_end;
+    real         lock_time;     // first phase and power lock after the last loss, s, or -1
+    real         cn0_mean;      // C/N0 readings in the window, dB-Hz
   } run_result_t;
+
+  function automatic real arm_sign(int sign);
+    if (sign != 0) return sign > 0 ? 1.0 : -1.0;
+    return $urandom_range(1) ? 1.0 : -1.0;
+  endfunction
 
   function automatic string system_name(band_e band);
     return band == BAND_GPS ? "GPS" : "GLONASS";
@@ -325,12 +319,16 @@ module tb_loop_closed;
     logic [31:0]     last_word = '0;
     bit              in_window = 0;
     logic [31:0]     word;
+    real             locked_since = -1.0;
+    int unsigned     lost_seen = 0;
+    real             cn0_sum = 0.0;
+    int unsigned     cn0_n = 0;
 
     void'($urandom(seed));
     reset_unit();
     slot = $urandom_range(NUM_SLOT - 1);
     if (rc.band == BAND_GPS) sig = new(BAND_GPS, 1 + $urandom_range(31), 0);
-    else sig = new(BAND_GLO, 1, int'($urandom_range(13)) - 7);
+    else sig = new(BAND_GLO, 1, rc.fdma < -8 ? int'($urandom_range(13)) - 7 : rc.fdma);
     sig.noise = rc.noise;
     sig.cn0 = rc.cn0;
     sig.ttx0 = 0.7 + $urandom_range(999_999) * 1.0e-9 * 20.0;
@@ -343,9 +341,9 @@ module tb_loop_closed;
     // The code rate is armed from the carrier estimate, as after a search
     eng = new(slot, rc.band, sig.prn, sig.fdma);
     engines[slot] = eng;
-    carr_hz = sig.carrier_hz(0.0) + rc.freq_error * (($urandom_range(1) ? 1.0 : -1.0));
-    eng.arm(sig.code_chips(0.0) + rc.code_error * (($urandom_range(1) ? 1.0 : -1.0)),
-            sig.carrier_cycles(0.0) + rc.phase_error * (($urandom_range(1) ? 1.0 : -1.0)),
+    carr_hz = sig.carrier_hz(0.0) + rc.freq_error * arm_sign(rc.sign);
+    eng.arm(sig.code_chips(0.0) + rc.code_error * arm_sign(rc.sign),
+            sig.carrier_cycles(0.0) + rc.phase_error * arm_sign(0),
             carr_hz, sig.chip_rate * (1.0 + (carr_hz - sig.offset) / sig.carrier), sig.rate, 1, 0);
     eng.tic_period = longint'(sig.rate / 1000.0);
     eng.tic_offset = $urandom_range(int'(eng.tic_period) - 1);
@@ -364,10 +362,10 @@ module tb_loop_closed;
         m.target = target;
         m.align = 1'b1;
         m.ms_in_bit = '0;
-        m.int_len = 5;
+        m.int_len = LEN_W'(rc.int_len);
         m.spacing = 4;
         m.wipe = rc.band == BAND_GLO;
-        m.profile = 1;
+        m.profile = rc.int_len >= 20 ? 3 : (rc.int_len >= 10 ? 2 : 1);
         eng.take_mode(m);
         switched = 1;
       end
@@ -381,6 +379,18 @@ module tb_loop_closed;
         res.dumps += dumps.size();
         read_word(slot, 0, word);
         if (trace) $display("trace %.4f lock %08x dumps %0d lost pulses %0d", t, word, res.dumps, lost_pulses);
+        // The pull-in time restarts at every lock loss
+        if (lost_pulses != lost_seen) begin
+          lost_seen = lost_pulses;
+          locked_since = -1.0;
+        end
+        if (word[0] && word[1] && locked_since < 0) locked_since = t;
+        if (rc.cn0_from_ms > 0 && t >= rc.cn0_from_ms * 1.0e-3) begin
+          logic [31:0] level;
+          read_word(slot, 1, level);
+          cn0_sum += level[15:0] / 256.0;
+          cn0_n++;
+        end
         if (t >= rc.window_ms * 1.0e-3) begin
           if (!in_window) begin
             in_window = 1;
@@ -462,12 +472,15 @@ module tb_loop_closed;
     res.time_rms = ttime.rms();
     res.code_sigma = code.sigma();
     res.latency = latency_max;
+    res.lock_time = locked_since;
+    res.cn0_mean = cn0_n > 0 ? cn0_sum / cn0_n : 0.0;
+    if (rc.cn0_from_ms > 0 && cn0_n == 0) fail("no C/N0 reading in the window");
     if (eng.late > 0) fail($sformatf("%0d updates late in the engine", eng.late));
     if (eng.negative_steps > 0) fail($sformatf("%0d negative code steps applied as none", eng.negative_steps));
     if (rc.time_ms > 0 && ttime.n == 0) fail("no latch in the transmission-time window");
     if (phase.n == 0) fail("no latch in the slip window");
-    $display("run %s seed %0d slot %0d: dumps %0d slips %0d phase peak %.3f sigma %.4f cyc, lock off %0d (longest %.0f ms), lost %0d, time mean %.2f sigma %.2f peak %.2f ns (%0d latches), C/N0 %.1f dB-Hz, K %0d, latency %0d",
-             system_name(rc.band), seed, slot, res.dumps, res.slips, res.phase_peak, res.phase_sigma,
+    $display("run %s seed %0d slot %0d: locked from %.0f ms, C/N0 mean %.1f dB-Hz, dumps %0d slips %0d phase peak %.3f sigma %.4f cyc, lock off %0d (longest %.0f ms), lost %0d, time mean %.2f sigma %.2f peak %.2f ns (%0d latches), C/N0 %.1f dB-Hz, K %0d, latency %0d",
+             system_name(rc.band), seed, slot, res.lock_time * 1000.0, res.cn0_mean, res.dumps, res.slips, res.phase_peak, res.phase_sigma,
              res.lock_off, res.unlocked_peak * 1000.0, res.lost, res.time_mean, res.time_sigma, res.time_peak, ttime.n, res.cn0_end,
              res.amb_end, res.latency);
   endtask
@@ -585,6 +598,10 @@ module tb_loop_closed;
     rc.code_error = 0.0;
     rc.freq_error = 0.0;
     rc.phase_error = 0.0;
+    rc.sign = 0;
+    rc.fdma = -99;
+    rc.cn0_from_ms = 0;
+    rc.int_len = 5;
     return rc;
   endfunction
 
@@ -750,6 +767,85 @@ module tb_loop_closed;
                    prof, system_name(band_e'(sys)), slips, lost, ms / 1000.0, seeds, note);
           if (prof == 1 && (slips > 0 || lost > 0))
             fail($sformatf("%s dynamic profile slipped %0d half cycles and lost lock %0d times at 35 dB-Hz without dynamics", system_name(band_e'(sys)), slips, lost));
+        end
+      end
+    end
+
+    // PULL-IN FROM A SEARCH RESULT
+    // Half a search bin and more (250 and 300 Hz) and half a chip off, either sign, at 35 dB-Hz on
+    // the pull-in profile, for GPS, GLONASS and the GLONASS channel k = -7 at the band edge. Every
+    // run must hold phase and power lock from the stated pull-in time to the end, and slip no half
+    // cycle after it.
+    if (want("pullin")) begin
+      // The short run takes GPS and the band-edge channel only.
+      for (int kind = 0; kind < 3; kind++)
+      if ((system_only < 0 || (kind == 0) == (system_only == 0)) && (full || seeds_given > 0 || kind != 1)) begin
+        int unsigned slips;
+        int unsigned lost;
+        int unsigned late;
+        real slowest;
+        string name;
+        slips = 0;
+        lost = 0;
+        late = 0;
+        slowest = 0.0;
+        name = kind == 0 ? "GPS" : (kind == 1 ? "GLONASS" : "GLONASS k = -7");
+        seeds = seeds_given > 0 ? seeds_given : (full ? 8 : 1);
+        for (int n = 0; n < seeds; n++) begin
+          rc = base_cfg(kind == 0 ? BAND_GPS : BAND_GLO);
+          rc.cn0 = 35.0;
+          rc.pull_ms = 0;
+          rc.total_ms = full ? PULL_IN_MS + 800 : PULL_IN_MS + 300;
+          rc.window_ms = PULL_IN_MS;
+          rc.freq_error = (n % 4 < 2) ? 250.0 : 300.0;
+          rc.code_error = 0.5;
+          rc.phase_error = 0.25;
+          rc.sign = (n % 2) ? -1 : 1;
+          rc.fdma = kind == 2 ? -7 : -99;
+          run_track(rc, seed0 * 1000 + 500 + 10 * kind + n, res);
+          slips += res.slips;
+          lost += res.lost;
+          if (res.lock_time < 0 || res.lock_time * 1000.0 > PULL_IN_MS) late++;
+          if (res.lock_time < 0) slowest = 1.0e9;
+          else if (res.lock_time > slowest) slowest = res.lock_time;
+        end
+        $display("FIGURE pull-in at 35 dB-Hz %s: %0d of %0d runs from 250 or 300 Hz and 0.5 chip off, either sign, locked after %.0f ms at the latest (stated pull-in time %0d ms); then %0d half-cycle slips and %0d lock losses to %0d ms",
+                 name, seeds - late, seeds, slowest >= 1.0e9 ? -1.0 : slowest * 1000.0, PULL_IN_MS, slips, lost, rc.total_ms);
+        if (late > 0) fail($sformatf("%s pull-in: %0d of %0d runs not locked from %0d ms on", name, late, seeds, PULL_IN_MS));
+        if (slips > 0 || lost > 0) fail($sformatf("%s pull-in: %0d slips and %0d lock losses after lock", name, slips, lost));
+      end
+    end
+
+    // C/N0 AGAINST TRUTH
+    // Armed from the truth, the slot tracks in the pull-in profile at 1 ms or switches at 100 ms
+    // to 5, 10 or 20 ms. The readings from 600 ms on are averaged and set against the truth. The
+    // short run takes 1 and 20 ms at 30 and 45 dB-Hz.
+    if (want("cn0")) begin
+      int lengths[4] = '{1, 5, 10, 20};
+      for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
+        for (int li = 0; li < 4; li++) if (full || li == 0 || li == 3) begin
+          string row;
+          real worst;
+          row = "";
+          worst = 0.0;
+          for (int level = 25; level <= 50; level += 5) if (full || level == 30 || level == 45) begin
+            rc = base_cfg(band_e'(sys));
+            rc.cn0 = real'(level);
+            rc.pull_ms = lengths[li] == 1 ? 0 : 100;
+            rc.int_len = lengths[li];
+            rc.total_ms = 1200;
+            rc.window_ms = 1000;
+            rc.cn0_from_ms = 600;
+            rc.freq_error = 0.0;
+            rc.phase_error = 0.02;
+            run_track(rc, seed0 * 1000 + 600 + 10 * li + level, res);
+            row = {row, $sformatf(" %0d:%.1f", level, res.cn0_mean)};
+            if ((res.cn0_mean - level > worst) || (level - res.cn0_mean > worst))
+              worst = res.cn0_mean > level ? res.cn0_mean - level : level - res.cn0_mean;
+          end
+          $display("FIGURE C/N0 estimate against truth %s %0d ms, closed loop (truth:mean reading in dB-Hz):%s; largest error %.1f dB, stated 2 dB",
+                   system_name(band_e'(sys)), lengths[li], row, worst);
+          if (worst > CN0_ERROR_DB) fail($sformatf("%s %0d ms C/N0 off the truth by %.1f dB", system_name(band_e'(sys)), lengths[li], worst));
         end
       end
     end
