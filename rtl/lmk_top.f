@@ -63,7 +63,7 @@ rtl/loop/lmk_loop_queue.sv
 rtl/loop/lmk_loop_front.sv
 rtl/loop/lmk_loop_lock.sv
 rtl/loop/lmk_loop_filter.sv
-rtl/loop/lmk_loop_operands.sv
+rtl/loop/lmk_loop_disc.sv
 rtl/loop/lmk_loop_core.sv
 rtl/loop/lmk_loop.sv
 rtl/bsync/lmk_bsync_pkg.sv
