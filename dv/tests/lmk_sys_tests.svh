@@ -2217,9 +2217,10 @@ class lmk_sys_tests;
     env.host.write(R_EVENT_CTRL, 32'h50);
     env.host.write_bsync(1'b0, 20, 16'd1, 16'd1, 16'd1, 16'd1, 5'd0);
 
-    // Forty slots on one signal, armed for one block
+    // Forty slots on one signal, armed for one block. The newest block reads 0xFFFF until the
+    // first block of the band completes.
     env.host.read(R_GPS_BLOCK, newest);
-    start_block = longint'(newest[15:0]) + 64;
+    start_block = longint'($signed(newest[15:0])) + 64;
     arm = bench.from_truth(0, 0, start_block, 1);
     param = '0;
     param.start_block = 16'(arm.start_block);
@@ -2277,7 +2278,7 @@ class lmk_sys_tests;
         env.wait_cycles(200);
         acq.acq_start(resp, b_cycle);
         search_start = b_cycle;
-        env.wait_cycles(1400);
+        env.wait_cycles(1600);
         for (int s = 0; s < slots; s++) env.host.disable_slot(s, resp);
         $display("all sources: search started in cycle %0d, last disable answered in cycle %0d", search_start,
                  env.axil.last_b_cycle);
