@@ -62,7 +62,8 @@ def main():
     top = copy_pins(args.gds, labeled)
 
     command = [sys.executable, str(deck), f"--path={labeled}", f"--topcell={top}",
-               f"--run_dir={args.run_dir}", f"--mp={args.cores}", "--disable_extra_rules"]
+               f"--run_dir={args.run_dir}", f"--mp={args.cores}", f"--density_thr={args.cores}",
+               "--disable_extra_rules"]
     with open(args.run_dir / "drc.log", "w") as log:
         status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
     if status != 0:
