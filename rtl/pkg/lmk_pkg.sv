@@ -109,6 +109,14 @@ package lmk_pkg;
     logic                running;       // at least one round has started
   } sched_time_t;
 
+  // Round timing of the next cycle, known one cycle ahead but for the block completion that
+  // starts a round
+  typedef struct packed {
+    logic                open;  // a GLONASS completion in this cycle starts a round in the next
+    logic                due;   // a round starts in the next cycle in any case
+    logic                step;  // without a start, the round cycle steps by one, else it holds
+  } round_ahead_t;
+
   // CODE WINDOW SERVICE
   typedef struct packed {
     logic                valid;
