@@ -11,6 +11,7 @@ module lmk_sched
     input  logic          [   BLOCK_W-1:0] gps_newest_i,
     input  logic          [   BLOCK_W-1:0] glo_newest_i,
     output sched_time_t                    time_o,
+    output round_ahead_t                   round_ahead_o,
     output ctx_load_t     [NUM_ENGINE-1:0] load_o,
     input  ctx_store_t    [NUM_ENGINE-1:0] store_i,
     input  slot_req_t                      slot_req_i,
@@ -79,6 +80,7 @@ module lmk_sched
       .rst_ni     (rst_ni),
       .glo_done_i (glo_done_i),
       .time_o     (time_o),
+      .ahead_o    (round_ahead_o),
       .bank_ctl_o (bank_ctl),
       .copy_o     (copy),
       .init_done_o(init_done_o),
@@ -223,6 +225,8 @@ module lmk_sched
   logic [    NUM_ENGINE-1:0] fault_q;
   logic [  2*NUM_ENGINE-1:0] late_q;
   logic                      stop_q;
+  logic                      fault_any_q;  // equals |fault_q
+  logic                      late_any_q;  // equals |late_q
   logic                      overrun_q;
   logic [ENGINE_COUNT_W-1:0] corrected_count_q;
   logic [ENGINE_COUNT_W-1:0] fault_count_q;
@@ -246,6 +250,8 @@ module lmk_sched
       fault_q <= '0;
       late_q <= '0;
       stop_q <= 1'b0;
+      fault_any_q <= 1'b0;
+      late_any_q <= 1'b0;
       overrun_q <= 1'b0;
       corrected_count_q <= '0;
       fault_count_q <= '0;
@@ -274,6 +280,8 @@ module lmk_sched
         end
       end
       stop_q <= |slot_stop;
+      fault_any_q <= |slot_fault;
+      late_any_q <= |{slot_rate_late, slot_mode_late};
       overrun_q <= overrun_o;
 
       corrected_count_q <= ENGINE_COUNT_W'($countones(corrected_q));
@@ -288,13 +296,26 @@ module lmk_sched
     end
   end
 
-  assign double_error_o = |fault_q;
-  assign late_o = |late_q;
+  assign double_error_o = fault_any_q;
+  assign late_o = late_any_q;
   assign slot_stop_o = stop_q;
 
   // STATUS
-  assign status_o.gps_block = gps_newest_i;
-  assign status_o.glo_block = glo_newest_i;
+  logic [BLOCK_W-1:0] gps_newest_q;
+  logic [BLOCK_W-1:0] glo_newest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gps_newest_q <= '1;
+      glo_newest_q <= '1;
+    end else begin
+      gps_newest_q <= gps_newest_i;
+      glo_newest_q <= glo_newest_i;
+    end
+  end
+
+  assign status_o.gps_block = gps_newest_q;
+  assign status_o.glo_block = glo_newest_q;
   assign status_o.init_done = init_done_o;
   assign status_o.corrected = corrected_total_q;
   assign status_o.uncorrected = uncorrected_total_q;
@@ -302,6 +323,8 @@ module lmk_sched
   assign status_o.overruns = overrun_total_q;
 
   // ASSERTIONS
+  `LMK_ASSERT(a_fault_any, fault_any_q == (|fault_q), clk_i, rst_ni)
+  `LMK_ASSERT(a_late_any, late_any_q == (|late_q), clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_time_known, time_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_ready_known, slot_req_ready_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_rsp_valid_known, slot_rsp_o.valid, clk_i, rst_ni)

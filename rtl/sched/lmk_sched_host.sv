@@ -55,9 +55,11 @@ module lmk_sched_host
   logic        [     GEN_W-1:0] generation_q;  // generation named by a hardware commit
   logic                         clone_write_q;
   logic        [           3:0] wanted;  // valid requests by owner
-  logic        [           3:0] allowed;  // owners that would win the turn if they were valid
   logic                         take;
   seq_owner_e                   pick;
+  seq_owner_e                   turn_pick;  // first waiting owner in the turn
+  logic        [           3:0] grant_q;  // owner whose ready is high, one-hot
+  logic        [           3:0] grant_d;
   slot_req_t                    taken;
   logic                         hardware;
   logic                         reserved;
@@ -261,22 +263,45 @@ module lmk_sched_host
   always_comb begin
     logic [1:0] owner;
     logic found;
-    allowed = '0;
-    pick = OWNER_HOST;
+    turn_pick = OWNER_HOST;
     found = 1'b0;
     for (int step = 1; step <= 4; step++) begin
       owner = 2'(last_owner_q) + 2'(step);
-      if (!found) begin
-        allowed[owner] = 1'b1;
-        if (wanted[owner]) begin
-          found = 1'b1;
-          pick  = seq_owner_e'(owner);
-        end
+      if (!found && wanted[owner]) begin
+        found = 1'b1;
+        turn_pick = seq_owner_e'(owner);
       end
     end
   end
 
-  assign take = (state_q == HOST_IDLE) && init_done_i && (|wanted);
+  // GRANT
+  // Ready leaves a register, so a port waits one cycle with its valid before it is granted. The
+  // valid is held until ready, so the granted owner is still waiting when its ready is high.
+  always_comb begin
+    grant_d = '0;
+    if ((state_d == HOST_IDLE) && init_done_i && !take && (|wanted)) begin
+      grant_d[turn_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= grant_d;
+    end
+  end
+
+  always_comb begin
+    pick = OWNER_HOST;
+    for (int owner = 0; owner < 4; owner++) begin
+      if (grant_q[owner]) begin
+        pick = seq_owner_e'(owner);
+      end
+    end
+  end
+
+  assign take = (state_q == HOST_IDLE) && (|(grant_q & wanted));
 
   // Each request is brought into the form of a host request
   always_comb begin
@@ -415,10 +440,10 @@ module lmk_sched_host
     end
   end
 
-  assign slot_req_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_HOST];
-  assign rate_commit_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_RATE];
-  assign mode_commit_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_MODE];
-  assign clone_ready_o = (state_q == HOST_IDLE) && init_done_i && allowed[OWNER_CLONE];
+  assign slot_req_ready_o = grant_q[OWNER_HOST];
+  assign rate_commit_ready_o = grant_q[OWNER_RATE];
+  assign mode_commit_ready_o = grant_q[OWNER_MODE];
+  assign clone_ready_o = grant_q[OWNER_CLONE];
 
   // CLONE ANSWER
   // Combinational, so the clone ends on the edge that arms the target.
@@ -452,6 +477,9 @@ module lmk_sched_host
                         rst_ni)
   `LMK_ASSERT_KNOWN(a_ready_known, slot_req_ready_o, clk_i, rst_ni)
   `LMK_ASSERT(a_no_ready_before_init, !init_done_i |-> !slot_req_ready_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_one, $onehot0(grant_q), clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_idle, (|grant_q) |-> (state_q == HOST_IDLE), clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_waiting, (grant_q & ~wanted) == '0, clk_i, rst_ni)
   `LMK_ASSERT(a_rsp_after_accept, slot_rsp_o.valid |-> (state_q == HOST_IDLE), clk_i, rst_ni)
   `LMK_ASSERT(a_one_action, $onehot0({life_o.arm, life_o.disable_req, life_o.commit_rate,
                                       life_o.commit_mode, life_o.refused}), clk_i, rst_ni)

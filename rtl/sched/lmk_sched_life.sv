@@ -39,6 +39,13 @@ module lmk_sched_life
 
     slot_state_e              state_q;
     slot_state_e              state_d;
+    logic                     running_q;  // state_q is SLOT_RUNNING
+    logic                     rate_pending_q;  // rate_req_q differs from rate_mirror_q
+    logic                     mode_pending_q;  // mode_req_q differs from mode_mirror_q
+    logic                     rate_req_d;
+    logic                     mode_req_d;
+    logic                     rate_mirror_d;
+    logic                     mode_mirror_d;
     logic        [ GEN_W-1:0] generation_q;
     logic                     disable_q;
     logic                     report_q;
@@ -118,9 +125,26 @@ module lmk_sched_life
       flags_clear = (slot_clear_i.valid && (slot_clear_i.slot == SLOT)) ? slot_clear_i.clear : '0;
     end
 
+    // Next request numbers and mirrors, so that the pending bits leave flops of their own
+    always_comb begin
+      rate_req_d = rate_req_q ^ (host_hit && host_i.commit_rate);
+      mode_req_d = mode_req_q ^ (host_hit && host_i.commit_mode);
+      rate_mirror_d = rate_done ? rate_req_q : rate_mirror_q;
+      mode_mirror_d = mode_done ? mode_req_q : mode_mirror_q;
+      if (arm) begin
+        rate_req_d = 1'b0;
+        mode_req_d = 1'b0;
+        rate_mirror_d = 1'b0;
+        mode_mirror_d = 1'b0;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q <= SLOT_IDLE;
+        running_q <= 1'b0;
+        rate_pending_q <= 1'b0;
+        mode_pending_q <= 1'b0;
         generation_q <= '0;
         disable_q <= 1'b0;
         report_q <= 1'b0;
@@ -136,6 +160,9 @@ module lmk_sched_life
         flags_q <= '0;
       end else begin
         state_q <= state_d;
+        running_q <= (state_d == SLOT_RUNNING);
+        rate_pending_q <= (rate_req_d != rate_mirror_d);
+        mode_pending_q <= (mode_req_d != mode_mirror_d);
         flags_q <= (flags_q & ~flags_clear) | flags_set;
 
         // Disable request lives only while the slot is armed or running
@@ -201,8 +228,8 @@ module lmk_sched_life
 
     assign slot_status_o[slot].state = state_q;
     assign slot_status_o[slot].generation = generation_q;
-    assign slot_status_o[slot].rate_pending = (rate_req_q != rate_mirror_q);
-    assign slot_status_o[slot].mode_pending = (mode_req_q != mode_mirror_q);
+    assign slot_status_o[slot].rate_pending = rate_pending_q;
+    assign slot_status_o[slot].mode_pending = mode_pending_q;
     assign slot_status_o[slot].start_missed = flags_q[FLAG_START_MISSED];
     assign slot_status_o[slot].rate_late = flags_q[FLAG_RATE_LATE];
     assign slot_status_o[slot].mode_late = flags_q[FLAG_MODE_LATE];
@@ -210,13 +237,16 @@ module lmk_sched_life
     assign slot_status_o[slot].fault = flags_q[FLAG_FAULT];
     assign slot_status_o[slot].resync = flags_q[FLAG_RESYNC];
 
-    assign running_o[slot] = (state_q == SLOT_RUNNING);
+    assign running_o[slot] = running_q;
     assign fault_o[slot] = new_fault;
     assign rate_late_o[slot] = stored && events.rate_late;
     assign mode_late_o[slot] = stored && events.mode_late;
     assign stop_o[slot] = stored && (events.start_missed || events.resync_lost);
 
     // ASSERTIONS
+    `LMK_ASSERT(a_running_reg, running_q == (state_q == SLOT_RUNNING), clk_i, rst_ni)
+    `LMK_ASSERT(a_pending_reg, {rate_pending_q, mode_pending_q} == {rate_req_q != rate_mirror_q,
+                mode_req_q != mode_mirror_q}, clk_i, rst_ni)
     `LMK_ASSERT(a_rate_done_pending, rate_done |-> (rate_req_q != rate_mirror_q), clk_i, rst_ni)
     `LMK_ASSERT(a_mode_done_pending, mode_done |-> (mode_req_q != mode_mirror_q), clk_i, rst_ni)
     `LMK_ASSERT(a_arm_from_rest,

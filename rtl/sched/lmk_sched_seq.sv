@@ -8,6 +8,7 @@ module lmk_sched_seq
     input  logic        rst_ni,
     input  logic        glo_done_i,
     output sched_time_t time_o,
+    output round_ahead_t ahead_o,
     output bank_ctl_t   bank_ctl_o,
     output logic        copy_o,       // request numbers are copied on this edge
     output logic        init_done_o,
@@ -34,6 +35,11 @@ module lmk_sched_seq
   logic [BANK_ADDR_W-1:0] init_addr_q;
   logic                   round_end;
   logic                   round_first;
+  logic                   round_start_q;  // equals round_first
+  logic                   open_q;
+  logic                   due_q;
+  logic                   step_q;
+  logic                   rest_d;  // the counter rests on the last cycle in the next cycle
   logic                   start;
   logic [    CYCLE_W-1:0] cycle;
   logic [    PHASE_W-1:0] phase;
@@ -71,6 +77,23 @@ module lmk_sched_seq
   assign unreplayed_d = glo_done_i ? !round_first : (unreplayed_q && !round_first);
   assign overrun_d = glo_done_i && unreplayed_q;
 
+  // Round start and the look-ahead for the rings leave registers of their own.
+  assign rest_d = !active_d || (round_d == LAST_CYCLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_start_q <= 1'b0;
+      open_q        <= 1'b1;
+      due_q         <= 1'b0;
+      step_q        <= 1'b0;
+    end else begin
+      round_start_q <= start;
+      open_q        <= rest_d;
+      due_q         <= pending_d && active_d && (round_d == LAST_CYCLE);
+      step_q        <= !rest_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_q      <= LAST_CYCLE;
@@ -92,7 +115,10 @@ module lmk_sched_seq
   assign cycle = round_q[CYCLE_W-1:0];
   assign phase = round_q[ROUND_W-1:CYCLE_W];
 
-  assign time_o.round_start = round_first;
+  assign time_o.round_start = round_start_q;
+  assign ahead_o.open = open_q;
+  assign ahead_o.due = due_q;
+  assign ahead_o.step = step_q;
   assign time_o.phase = phase;
   assign time_o.cycle = cycle;
   assign time_o.running = started_q;
@@ -145,6 +171,10 @@ module lmk_sched_seq
               (init_addr_q) + 1'b1)), clk_i, rst_ni)
   `LMK_ASSERT(a_init_ends, (init_q && (init_addr_q == LAST_ADDR)) |=> !init_q, clk_i, rst_ni)
   `LMK_PROVE(p_init_walk, init_q == (init_done_o == 1'b0), clk_i, rst_ni)
+  `LMK_PROVE(p_round_start_reg, round_start_q == round_first, clk_i, rst_ni)
+  `LMK_PROVE(p_open_reg, open_q == (!active_q || round_end), clk_i, rst_ni)
+  `LMK_PROVE(p_step_reg, step_q == (active_q && !round_end), clk_i, rst_ni)
+  `LMK_PROVE(p_due_reg, due_q == (pending_q && round_end), clk_i, rst_ni)
   `LMK_PROVE(p_idle_rests, active_q || (round_q == LAST_CYCLE), clk_i, rst_ni)
   `LMK_COVER(c_overrun, overrun_q, clk_i, rst_ni)
   `LMK_COVER(c_overrun_first_cycle, glo_done_i && round_first && unreplayed_q, clk_i, rst_ni)

@@ -1694,7 +1694,7 @@ package sched_tb_pkg;
         hw_op mode_op;
         while (req_rate[s] != mir_rate[s] || req_mode[other] != mir_mode[other])
         @(negedge vif.clk_i);
-        wait_round_cycle(178 + attempt % 11);
+        wait_round_cycle(171 + attempt % 19);
         if (attempt % 3 != 0) begin
           slot_req_t r = '0;
           host_op op = new();
