@@ -14,6 +14,7 @@ module lmk_dfe
     output dfe_status_t               status_o,
     output logic        [ GAIN_W-1:0] gain_o,
     input  sched_time_t               time_i,
+    input  round_ahead_t              round_ahead_i,
     output ring_bus_t                 gps_bus_o,
     output ring_bus_t                 glo_bus_o,
     output logic                      gps_done_o,
@@ -126,6 +127,35 @@ module lmk_dfe
   assign status_o.gain         = gain;
   assign status_o.strobe_error = strobe_error_q;
 
+  // ROUND TIMING OF THE NEXT CYCLE
+  // The rings form their bus a cycle ahead. Every DFE completes its blocks in the same cycles as
+  // DFE 0, so its own GLONASS done pulse tells whether a round starts in the next cycle.
+  localparam int unsigned ROUND_W = PHASE_W + CYCLE_W;
+
+  sched_time_t        time_next;
+  // The rings' unregistered buses are read only by their assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  ring_bus_t          gps_bus_now;
+  ring_bus_t          glo_bus_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               start_next;
+  logic [ROUND_W-1:0] round_next;
+
+  assign start_next = (glo_done_o && round_ahead_i.open) || round_ahead_i.due;
+
+  always_comb begin
+    round_next = {time_i.phase, time_i.cycle};
+    if (start_next) begin
+      round_next = '0;
+    end else if (round_ahead_i.step) begin
+      round_next = round_next + 1'b1;
+    end
+    time_next.round_start = start_next;
+    time_next.phase       = round_next[ROUND_W-1:CYCLE_W];
+    time_next.cycle       = round_next[CYCLE_W-1:0];
+    time_next.running     = time_i.running || start_next;
+  end
+
   // GPS CHAIN
   logic                    gps_mix_valid;
   logic signed [MIX_W-1:0] gps_mix_i;
@@ -171,7 +201,9 @@ module lmk_dfe
       .valid_i (gps_valid),
       .sample_i(gps_sample),
       .time_i  (time_i),
-      .bus_o   (gps_bus_o),
+      .time_next_i(time_next),
+      .bus_o   (gps_bus_now),
+      .bus_registered_o(gps_bus_o),
       .done_o  (gps_done_o),
       .newest_o(gps_newest_o)
   );
@@ -221,12 +253,15 @@ module lmk_dfe
       .valid_i (glo_valid),
       .sample_i(glo_sample),
       .time_i  (time_i),
-      .bus_o   (glo_bus_o),
+      .time_next_i(time_next),
+      .bus_o   (glo_bus_now),
+      .bus_registered_o(glo_bus_o),
       .done_o  (glo_done_o),
       .newest_o(glo_newest_o)
   );
 
   // ASSERTIONS
+  `LMK_ASSERT(TimeAhead, time_i == $past(time_next), clk_i, rst_ni)
   // GPS block b and GLONASS block 2b + 1 complete on the same input sample.
   `LMK_ASSERT(GpsWithOddGlo, gps_done_o |-> (glo_done_o && glo_newest_o[0]), clk_i, rst_ni)
   `LMK_ASSERT(GpsNewestPaired, gps_done_o |-> (glo_newest_o == {gps_newest_o[BLOCK_W-2:0], 1'b1}),

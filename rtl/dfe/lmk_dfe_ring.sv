@@ -8,8 +8,10 @@ module lmk_dfe_ring
     input  iq_t                       sample_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  sched_time_t               time_i,    // phase unused
+    input  sched_time_t               time_next_i,  // round timing of the next cycle
     /* verilator lint_on UNUSEDSIGNAL */
     output ring_bus_t                 bus_o,
+    output ring_bus_t                 bus_registered_o,
     output logic                      done_o,
     output logic        [BLOCK_W-1:0] newest_o
 );
@@ -127,7 +129,51 @@ module lmk_dfe_ring
     end
   end
 
+  // REGISTERED BUS
+  // The same bus one cycle ahead, from the round timing of the next cycle, so that it leaves a
+  // register. A round start takes pair 0 of the block that will be newest, as start_pair_q does.
+  ring_bus_t              bus_q;
+  ring_bus_t              bus_d;
+  logic                   ahead_has;
+  logic [    BLOCK_W-1:0] ahead_block;
+  iq_t  [            1:0] ahead_sample;
+
+  always_comb begin
+    if (time_next_i.round_start) begin
+      ahead_block = newest_d;
+      ahead_has = has_block_q || complete;
+      ahead_sample[0] = ring_q[start_slot][0];
+      ahead_sample[1] = ring_q[start_slot][1];
+    end else begin
+      ahead_block = current_block;
+      ahead_has = current_has;
+      ahead_sample[0] = ring_q[next_slot][{next_pair, 1'b0}];
+      ahead_sample[1] = ring_q[next_slot][{next_pair, 1'b1}];
+    end
+
+    bus_d = '0;
+    if ((time_next_i.running || time_next_i.round_start) && ahead_has
+        && (time_next_i.cycle < CYCLE_W'(REPLAY_CYCLES))) begin
+      bus_d.valid  = 1'b1;
+      bus_d.block  = ahead_block;
+      bus_d.pair   = time_next_i.cycle[PAIR_W-1:0];
+      bus_d.sample = ahead_sample;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_q <= '0;
+    end else begin
+      bus_q <= bus_d;
+    end
+  end
+
+  assign bus_registered_o = bus_q;
+
   // ASSERTIONS
+  `LMK_ASSERT(BusRegistered, (time_i == $past(time_next_i)) |-> (bus_registered_o == bus_o), clk_i,
+              rst_ni)
   `LMK_ASSERT(ReplayNotWritten,
               (replay && valid_i) |-> (write_slot != current_block[RING_SLOT_W-1:0]), clk_i, rst_ni)
   `LMK_ASSERT(ReplayComplete, replay |-> (current_block != write_block_q), clk_i, rst_ni)

@@ -26,6 +26,7 @@ module tb_dfe;
   dfe_status_t               status;
   logic        [ GAIN_W-1:0] gain;
   sched_time_t               time_now;
+  round_ahead_t              round_ahead;
   ring_bus_t                 gps_bus;
   ring_bus_t                 glo_bus;
   logic                      gps_done;
@@ -45,6 +46,7 @@ module tb_dfe;
       .status_o            (status),
       .gain_o              (gain),
       .time_i              (time_now),
+      .round_ahead_i       (round_ahead),
       .gps_bus_o           (gps_bus),
       .glo_bus_o           (glo_bus),
       .gps_done_o          (gps_done),
@@ -107,6 +109,16 @@ module tb_dfe;
       time_now.phase <= PHASE_W'((start ? 0 : (round_cycle + 1) % ROUND_CYCLES) / PHASE_CYCLES);
       time_now.cycle <= CYCLE_W'((start ? 0 : (round_cycle + 1) % ROUND_CYCLES) % PHASE_CYCLES);
     end
+  end
+
+  // Whether a round starts in the next cycle, on a done pulse or in any case, as the scheduler
+  // tells the rings a cycle ahead
+  always_comb begin
+    automatic logic ends;
+    ends = in_round && (round_cycle == ROUND_CYCLES - 1);
+    round_ahead.open = !in_round || ends;
+    round_ahead.due = pending && (!in_round || ends);
+    round_ahead.step = rst_n;
   end
 
   // STIMULUS
