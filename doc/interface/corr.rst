@@ -153,9 +153,10 @@ Output arbiters
 ---------------
 
 Two instances of ``lmk_hold_arb``, one for dumps and one for latches, merge the twelve engine outputs onto one bus each.
-They pick round-robin, starting after the last engine served, and take one entry per cycle into a registered output.
-An engine's ``ready`` is its grant, which is asserted only when the output register is empty or is being read on the same cycle, so the only combinational path runs from downstream ``ready`` to upstream ``ready``.
-Within one phase at most twelve dumps exist, and the arbiter drains them in twelve cycles when the downstream is always ready.
+They pick round-robin, starting after the last engine served, and take one entry per cycle into a two-entry output queue whose head drives the bus.
+An engine's ``ready`` is its grant, which leaves a flop: the pick of one cycle, among the engines that offer an entry and are not being taken, is granted in the next cycle, and only for a cycle in which the queue has room whatever the downstream ``ready`` does.
+An entry is therefore taken at the earliest in the cycle after its ``valid`` rises, and no combinational path runs through the arbiter.
+Within one phase at most twelve dumps exist, and the arbiter drains them in thirteen cycles when the downstream is always ready.
 
 Timing
 ------

@@ -52,18 +52,9 @@ module lmk_corr_acc
   end
 
   // ACCUMULATE
-  // Both lane terms are added to the base in one carry-save step. A restart on lane 1 keeps only
-  // the lane 1 term, and the snapshot of a lane 1 epoch is formed beside it.
-  function automatic logic signed [ACC_W-1:0] add3(input logic [ACC_W-1:0] a,
-                                                   input logic [ACC_W-1:0] b,
-                                                   input logic [ACC_W-1:0] c);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [SUM_W-1:0] total;
-    /* verilator lint_on UNUSEDSIGNAL */
-    total = add3_select(SUM_W'(a), SUM_W'(b), SUM_W'(c));
-    return total[ACC_W-1:0];
-  endfunction
-
+  // Both lane terms are added to the base as one sum of three, which synthesis builds as one
+  // carry-save step and one carry network. A restart on lane 1 keeps only the lane 1 term, and the
+  // snapshot of a lane 1 epoch is formed beside it.
   logic restart0;
   logic restart1;
 
@@ -78,12 +69,12 @@ module lmk_corr_acc
     after_first.p_q = base.p_q + term[0].p_q;
     after_first.l_i = base.l_i + term[0].l_i;
     after_first.l_q = base.l_q + term[0].l_q;
-    pair_sum.e_i = add3(base.e_i, term[0].e_i, term[1].e_i);
-    pair_sum.e_q = add3(base.e_q, term[0].e_q, term[1].e_q);
-    pair_sum.p_i = add3(base.p_i, term[0].p_i, term[1].p_i);
-    pair_sum.p_q = add3(base.p_q, term[0].p_q, term[1].p_q);
-    pair_sum.l_i = add3(base.l_i, term[0].l_i, term[1].l_i);
-    pair_sum.l_q = add3(base.l_q, term[0].l_q, term[1].l_q);
+    pair_sum.e_i = base.e_i + term[0].e_i + term[1].e_i;
+    pair_sum.e_q = base.e_q + term[0].e_q + term[1].e_q;
+    pair_sum.p_i = base.p_i + term[0].p_i + term[1].p_i;
+    pair_sum.p_q = base.p_q + term[0].p_q + term[1].p_q;
+    pair_sum.l_i = base.l_i + term[0].l_i + term[1].l_i;
+    pair_sum.l_q = base.l_q + term[0].l_q + term[1].l_q;
     snapshot = ev_i.lane ? after_first : total_q[set_i];
 
     total_d = total_q;
