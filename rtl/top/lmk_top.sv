@@ -92,32 +92,51 @@ module lmk_top
   // SAMPLE PATH
   logic                          master_strobe;
   sched_time_t                   sched_time;
+  round_ahead_t                  round_ahead;
   ring_bus_t     [NUM_RING-1:0]  ring_bus;
   logic          [NUM_ANT-1:0]   gps_done;
   logic          [NUM_ANT-1:0]   glo_done;
   logic [NUM_ANT-1:0][BLOCK_W-1:0] gps_newest;
   logic [NUM_ANT-1:0][BLOCK_W-1:0] glo_newest;
 
-  assign master_strobe = fe_valid_i[fe_cfg.master];
+  // FRONT-END PIN REGISTER
+  // Every unit sees the pins one cycle late. The master is picked at the pins, so the strobe
+  // leaves a register with nothing behind it.
+  logic       [NUM_ANT-1:0] fe_valid_q;
+  fe_sample_t [NUM_ANT-1:0] fe_sample_q;
+  logic                     master_strobe_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_q      <= '0;
+      fe_sample_q     <= '0;
+      master_strobe_q <= 1'b0;
+    end else begin
+      fe_valid_q      <= fe_valid_i;
+      master_strobe_q <= fe_valid_i[fe_cfg.master];
+      for (int a = 0; a < NUM_ANT; a++) begin
+        fe_sample_q[a].i <= fe_i_i[a];
+        fe_sample_q[a].q <= fe_q_i[a];
+      end
+    end
+  end
+
+  assign master_strobe = master_strobe_q;
 
   for (genvar a = 0; a < NUM_ANT; a++) begin : g_dfe
-    fe_sample_t sample;
-
-    assign sample.i = fe_i_i[a];
-    assign sample.q = fe_q_i[a];
-
     lmk_dfe u_dfe (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .strobe_i            (master_strobe),
-      .valid_i             (fe_valid_i[a]),
+      .valid_i             (fe_valid_q[a]),
       .enable_i            (fe_cfg.ant_enable[a]),
-      .sample_i            (sample),
+      .sample_i            (fe_sample_q[a]),
       .cfg_i               (dfe_cfg[a]),
       .strobe_error_clear_i(fe_cfg.strobe_error_clear[a]),
       .status_o            (dfe_status[a]),
       .gain_o              (fe_gain_o[a]),
       .time_i              (sched_time),
+      .round_ahead_i       (round_ahead),
       .gps_bus_o           (ring_bus[2*a+BAND_GPS]),
       .glo_bus_o           (ring_bus[2*a+BAND_GLO]),
       .gps_done_o          (gps_done[a]),
@@ -156,6 +175,7 @@ module lmk_top
     .gps_newest_i    (gps_newest[0]),
     .glo_newest_i    (glo_newest[0]),
     .time_o          (sched_time),
+    .round_ahead_o   (round_ahead),
     .load_o          (ctx_load),
     .store_i         (ctx_store),
     .slot_req_i      (slot_req),
@@ -558,6 +578,8 @@ module lmk_top
   );
 
   // TOP-LEVEL CHECKS
+  // Each DFE starts its bus a cycle ahead on its own done pulse, which must be that of DFE 0.
+  `LMK_ASSERT(glo_done_alike_a, (glo_done == '0) || (glo_done == '1), clk_i, rst_n)
   `LMK_ASSERT_KNOWN(irq_known_a, irq_o, clk_i, rst_n)
   `LMK_ASSERT_KNOWN(pps_known_a, pps_o, clk_i, rst_n)
   `LMK_ASSERT_KNOWN(awvalid_known_a, m_axi_awvalid_o, clk_i, rst_n)
