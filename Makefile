@@ -81,7 +81,7 @@ acq-targets:
 # The campaigns run LMK_JOBS at a time, the shortest first.
 LOOP_BUILD := $(or $(LMK_BUILD),build/test)
 LOOP_UNIT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
-LOOP_CAMPAIGNS := queue pullin cn0 sigma step slip noiseless
+LOOP_CAMPAIGNS := queue sigma pullin cn0 slip step noiseless
 LOOP_JOBS := $(or $(LMK_JOBS),1)
 
 .PHONY: loop-targets
