@@ -40,13 +40,21 @@ module lmk_formal_bind;
       .life_load_i ({life[36].load, life[24].load, life[12].load, life[0].load})
   );
 
+  bind lmk_sched_bank lmk_sched_agent_check u_agent_check (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(agent_req_i.valid && (agent_req_i.engine == ENGINE_W'(ENGINE))),
+      .done_i   (agent_rsp_o.done)
+  );
+
   bind lmk_sched_host lmk_sched_host_check u_host_check (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i ({clone_req_i.valid, mode_commit_i.valid, rate_commit_i.valid, slot_req_i.valid}),
       .ready_i ({clone_ready_o, mode_commit_ready_o, rate_commit_ready_o, slot_req_ready_o}),
       .answer_i({clone_rsp_o.done, mode_commit_rsp_o.valid, rate_commit_rsp_o.valid,
-                 slot_rsp_o.valid})
+                 slot_rsp_o.valid}),
+      .host_commit_i((slot_req_i.op == SLOT_OP_COMMIT_RATE) || (slot_req_i.op == SLOT_OP_COMMIT_MODE))
   );
 
   bind lmk_cgen lmk_cgen_check u_cgen_check (

@@ -6,7 +6,8 @@ module lmk_sched_host_check #(
     input logic       rst_ni,
     input logic [3:0] valid_i,  // clone, mode commit, rate commit and host requests
     input logic [3:0] ready_i,
-    input logic [3:0] answer_i  // their responses
+    input logic [3:0] answer_i,  // their responses
+    input logic       host_commit_i  // the host request is a commit
 );
 
   `include "lmk_assert.svh"
@@ -22,15 +23,20 @@ module lmk_sched_host_check #(
   logic [      3:0] taken;
   logic [      3:0] open_q;
   logic [AGE_W-1:0] age_q;
+  logic             host_commit_q;
 
   assign taken = valid_i & ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
-      age_q  <= '0;
+      open_q        <= '0;
+      age_q         <= '0;
+      host_commit_q <= 1'b0;
     end else begin
       open_q <= (open_q & ~answer_i) | taken;
+      if (taken[0]) begin
+        host_commit_q <= host_commit_i;
+      end
       if (taken != '0) begin
         age_q <= '0;
       end else if ((open_q != '0) && (age_q != '1)) begin
@@ -47,7 +53,8 @@ module lmk_sched_host_check #(
 
   assign one_open        = (open_q & (open_q - 1'b1)) == '0;
   assign answer_owned    = (answer_i & ~open_q) == '0;
-  assign commit_in_bound = !(open_q[1] || open_q[2]) || (age_q < AGE_W'(COMMIT_MAX));
+  assign commit_in_bound = !(open_q[1] || open_q[2] || (open_q[0] && host_commit_q))
+                        || (age_q < AGE_W'(COMMIT_MAX));
   assign answer_in_bound = (open_q == '0) || (age_q < AGE_W'(ANSWER_MAX));
 
   `LMK_PROVE(p_one_open, one_open, clk_i, rst_ni)

@@ -119,7 +119,8 @@ module lmk_sched_host_formal
       .rst_ni       (rst_ni),
       .valid_i      ({clone_req_i.valid, mode_commit_i.valid, rate_commit_i.valid, slot_req_i.valid}),
       .ready_i      ({clone_ready, mode_ready, rate_ready, slot_ready}),
-      .answer_i     ({clone_rsp.done, mode_rsp.valid, rate_rsp.valid, slot_rsp.valid})
+      .answer_i     ({clone_rsp.done, mode_rsp.valid, rate_rsp.valid, slot_rsp.valid}),
+      .host_commit_i((slot_req_i.op == SLOT_OP_COMMIT_RATE) || (slot_req_i.op == SLOT_OP_COMMIT_MODE))
   );
 
   logic [3:0]        open_q;
@@ -171,6 +172,9 @@ module lmk_sched_host_formal
              : (u_host.req_q.op == SLOT_OP_COMMIT_RATE) ? 4'd2 : 4'd1)), clk_i, rst_ni)
   `LMK_PROVE(p_lemma_clone_owner, !u_host.clone_write_q || (u_host.owner_q == OWNER_CLONE), clk_i,
              rst_ni)
+  `LMK_PROVE(p_lemma_host_commit, !open_q[0] || u_host.clone_write_q || (u_check.host_commit_q
+             == ((u_host.req_q.op == SLOT_OP_COMMIT_RATE) || (u_host.req_q.op == SLOT_OP_COMMIT_MODE))),
+             clk_i, rst_ni)
   `LMK_PROVE(p_lemma_commit_op, !(open_q[1] || open_q[2])
              || ((open_q[1] && (u_host.req_q.op == SLOT_OP_COMMIT_RATE))
              || (open_q[2] && (u_host.req_q.op == SLOT_OP_COMMIT_MODE))), clk_i, rst_ni)
