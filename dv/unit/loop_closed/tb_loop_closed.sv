@@ -616,6 +616,12 @@ module tb_loop_closed;
     return only == "" || only == name;
   endfunction
 
+  // The pull-in and C/N0 campaigns run in the full length or alone, which keeps the short run of
+  // the test list within its time.
+  function automatic bit want_long(string name);
+    return only == name || (full && only == "");
+  endfunction
+
   initial begin
     run_cfg_t    rc;
     run_result_t res;
@@ -776,10 +782,8 @@ module tb_loop_closed;
     // the pull-in profile, for GPS, GLONASS and the GLONASS channel k = -7 at the band edge. Every
     // run must hold phase and power lock from the stated pull-in time to the end, and slip no half
     // cycle after it.
-    if (want("pullin")) begin
-      // The short run takes GPS and the band-edge channel only.
-      for (int kind = 0; kind < 3; kind++)
-      if ((system_only < 0 || (kind == 0) == (system_only == 0)) && (full || seeds_given > 0 || kind != 1)) begin
+    if (want_long("pullin")) begin
+      for (int kind = 0; kind < 3; kind++) if (system_only < 0 || (kind == 0) == (system_only == 0)) begin
         int unsigned slips;
         int unsigned lost;
         int unsigned late;
@@ -790,7 +794,7 @@ module tb_loop_closed;
         late = 0;
         slowest = 0.0;
         name = kind == 0 ? "GPS" : (kind == 1 ? "GLONASS" : "GLONASS k = -7");
-        seeds = seeds_given > 0 ? seeds_given : (full ? 8 : 1);
+        seeds = seeds_given > 0 ? seeds_given : (full ? 8 : 2);
         for (int n = 0; n < seeds; n++) begin
           rc = base_cfg(kind == 0 ? BAND_GPS : BAND_GLO);
           rc.cn0 = 35.0;
@@ -818,9 +822,9 @@ module tb_loop_closed;
 
     // C/N0 AGAINST TRUTH
     // Armed from the truth, the slot tracks in the pull-in profile at 1 ms or switches at 100 ms
-    // to 5, 10 or 20 ms. The readings from 600 ms on are averaged and set against the truth. The
-    // short run takes 1 and 20 ms at 30 and 45 dB-Hz.
-    if (want("cn0")) begin
+    // to 5, 10 or 20 ms. The readings from 600 ms on are averaged and set against the truth. Run
+    // alone without the full length, it takes 1 and 20 ms at 30 and 45 dB-Hz.
+    if (want_long("cn0")) begin
       int lengths[4] = '{1, 5, 10, 20};
       for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
         for (int li = 0; li < 4; li++) if (full || li == 0 || li == 3) begin
