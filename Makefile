@@ -182,28 +182,47 @@ endif
 	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,$(PNR_TOP)) $(call PNR_DIR,logs,$(PNR_TOP))
 
 # GATE LEVEL
-# The routed netlist from unknown values with the PDK's cell and SRAM models: the engine in its own
-# bench, then the whole top through reset, register accesses and a tracking test.
+# The routed netlists from unknown values with the PDK's cell and SRAM models: the engine and the
+# code generator in their own benches, then the whole top through reset, register accesses and a
+# tracking test. The code generator is laid out on its own for this (pnr-cgen).
 GATE_BUILD    = $(PNR_BUILD)/gate_$(PNR_FLOW)
 GATE_SEED    ?= 1
-GATE_TESTS   ?= sys_reg_reset sys_reg_rw_random track_sample_once
+GATE_TESTS   ?= sys_reg_reset sys_reg_rw_random track_tic_dump
 GATE_MINUTES ?= 90
 GATE_PDK     := $(or $(PDK_ROOT),/opt/pdk)/ihp-sg13g2/libs.ref
-GATE_MODELS   = $(GATE_PDK)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
-                $(GATE_PDK)/sg13g2_stdcell/verilog/sg13g2_udp.v \
-                $(wildcard $(GATE_PDK)/sg13g2_sram/verilog/RM_IHPSG13_*.v)
+GATE_CELLS    = $(GATE_PDK)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                $(GATE_PDK)/sg13g2_stdcell/verilog/sg13g2_udp.v
+GATE_MODELS   = $(GATE_CELLS) $(wildcard $(GATE_PDK)/sg13g2_sram/verilog/RM_IHPSG13_*.v)
 GATE_NETLISTS = $(call PNR_DIR,results,$(PNR_TOP))/6_final.v \
                 $(if $(filter flat,$(PNR_FLOW)),,$(PNR_ENGINE)/6_final.v)
+PNR_UNIT      = $(PNR_BUILD)/cgen/results/ihp-sg13g2/lmk_cgen/base
+PNR_UNIT_NETLIST ?= $(SYNTH_DIR)/lmk_cgen/lmk_cgen.v
 
-gatelevel:
+.PHONY: pnr-cgen gatelevel-engine gatelevel-cgen gatelevel-top
+
+pnr-cgen:
+	@mkdir -p $(PNR_BUILD)/cgen
+	$(PNR_LIMITS) $(PNR_BUILD)/cgen/flow.log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) \
+	  WORK_HOME=$(PNR_BUILD)/cgen NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/cgen/config.mk) \
+	  LMK_UNIT_NETLIST=$(abspath $(PNR_UNIT_NETLIST))
+
+gatelevel: gatelevel-engine gatelevel-cgen gatelevel-top
+
+gatelevel-engine:
 	@mkdir -p $(GATE_BUILD)
-	@test -s $(call PNR_DIR,results,$(PNR_TOP))/6_final.v || { echo "gatelevel: no routed netlist, run make pnr"; exit 1; }
-ifneq ($(PNR_FLOW),flat)
 	sed -E 's/^module lmk_corr ?\(/module lmk_corr_routed (/' $(PNR_ENGINE)/6_final.v > $(GATE_BUILD)/lmk_corr_routed.v
-	$(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/corr.f $(GATE_BUILD)/lmk_corr_routed.v $(GATE_MODELS) \
+	$(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/corr.f $(GATE_BUILD)/lmk_corr_routed.v $(GATE_CELLS) \
 	  --top tb --seed $(GATE_SEED) +seed=$(GATE_SEED) > $(GATE_BUILD)/unit_corr.log 2>&1
 	grep -q 'TEST PASSED' $(GATE_BUILD)/unit_corr.log
-endif
+
+gatelevel-cgen:
+	@mkdir -p $(GATE_BUILD)
+	$(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/cgen.f $(PNR_UNIT)/6_final.v $(GATE_CELLS) \
+	  --top tb_cgen --seed $(GATE_SEED) > $(GATE_BUILD)/unit_cgen.log 2>&1
+	grep -Eq 'tb_cgen: [1-9][0-9]* windows, 0 errors' $(GATE_BUILD)/unit_cgen.log
+
+gatelevel-top:
+	@mkdir -p $(GATE_BUILD)
 	@for test in $(GATE_TESTS); do \
 	  $(PNR_LIMITS) $(GATE_BUILD)/top_$$test.log $(PNR_MEMORY_GIB) $(GATE_MINUTES) \
 	    $(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/top.f $(GATE_MODELS) $(GATE_NETLISTS) \
