@@ -242,7 +242,7 @@ module lmk_loop_lock
 
   assign corr = (POWER_W + 1)'($signed(avg_q[LANE_CORR]));
   assign excess_low = {1'b0, avg_q[LANE_CORR][LOW_W-1:0]} - {avg_q[LANE_DIFF][LOW_W-2:0], 1'b0};
-  assign excess_high = (HIGH_W + 2)'(corr[POWER_W:LOW_W]) -
+  assign excess_high = (HIGH_W + 2)'($signed(corr[POWER_W:LOW_W])) -
       (HIGH_W + 2)'({1'b0, avg_q[LANE_DIFF][POWER_W-1:LOW_W-1]}) - (HIGH_W + 2)'(excess_low_q[LOW_W]);
 
   always_ff @(posedge clk_i) begin
