@@ -15,3 +15,7 @@ export PDN_TCL = $(LMK_PNR_DIR)/pdn_engine.tcl
 export CORE_UTILIZATION = 55
 export PLACE_DENSITY = 0.65
 export CORE_MARGIN = 2
+
+# No metal fill in the macro: its fill would reach the top's TopMetal stripes, and the abstract
+# would block them. The top fills the metal layers.
+export USE_FILL = 0
