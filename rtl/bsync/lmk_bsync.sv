@@ -176,7 +176,9 @@ module lmk_bsync
   logic [BIN_W-1:0] count_read;
   logic [BIN_W-1:0] count_next;
   logic [BIN_W-1:0] count_other;
-  logic [BIN_W+1:0] pair_wide;
+  logic [BIN_W:0] count_step;  // the bin plus one, carry on top
+  logic [BIN_W:0] pair_step;
+  logic [BIN_W:0] count_diff;  // carry set when the bin is at least its partner
   logic [BIN_W-1:0] pair_sum;
   logic count_above;
   logic [BIN_W-1:0] other_q;  // the bin 10 positions away
@@ -187,9 +189,14 @@ module lmk_bsync
   commit_state_e read_commit_q;
   logic match_q;  // valid state of the same generation
   logic restart_q;  // first dump after a start
-  logic signed [SUM_W-1:0] neg_prompt_q;
-  logic signed [SUM_W-1:0] tail_q;  // prompt after the partial
-  logic signed [SUM_W-1:0] neg_tail_q;
+  logic [EPOCH_W-1:0] start_epoch_q;  // epoch where the dump's integration began
+  logic second_half0;
+  logic keep_sign0;  // the engine already wiped the meander
+  logic negate0;
+  logic [SUM_W-1:0] tail0;
+  logic [SUM_W-1:0] neg_tail0;
+  logic signed [SUM_W-1:0] piece_q;  // prompt with the meander removed
+  logic signed [SUM_W-1:0] tail_q;  // prompt after the partial, meander removed
 
   assign read_state = state_t'(state_rdata[STATE_W-1:0]);
   assign restart0 = t1_q.valid && !t1_q.is_reg && !t1_q.entry.status && t1_q.entry.first;
@@ -201,6 +208,7 @@ module lmk_bsync
   assign start_wrap0 = sub20(t1_q.entry.start_wrap, read_state.edge_residue);
   assign wrap0 = !restart0 && (read_state.stage == STAGE_SYNC) &&
                  (t1_q.entry.epoch < read_state.last_epoch);
+  assign second_half0 = wrap0 ? (start_wrap0 >= MS_W'(HALF_BIT)) : (start_pos0 >= MS_W'(HALF_BIT));
 
   // The bin update is formed here, so step 1 starts from the new counts.
   assign band0 = restart0 ? t1_q.entry.band : read_state.band;
@@ -219,12 +227,20 @@ module lmk_bsync
 
   assign hist_word0 = written0 ? hist_rdata : '0;
   assign count_read = hist_rdata[BIN_W*t1_q.entry.lane+:BIN_W];
-  assign count_next = (count_read == BIN_MAX) ? BIN_MAX : count_read + 1'b1;
   assign count_other = hist_rdata[BIN_W*32'(t1_q.entry.lane^2'd2)+:BIN_W];
-  assign pair_wide = {2'b0, count_read} + {2'b0, count_other} + (BIN_W + 2)'(1);
-  assign pair_sum = (|pair_wide[BIN_W+1:BIN_W]) ? BIN_MAX : pair_wide[BIN_W-1:0];
-  assign count_above = (count_read >= count_other) &&
-                       !(count_read == BIN_MAX && count_other == BIN_MAX);
+  assign count_step = bin_select(count_read, '0, 1'b1);
+  assign count_next = count_step[BIN_W] ? BIN_MAX : count_step[BIN_W-1:0];
+  assign pair_step = bin_select(count_read, count_other, 1'b1);
+  assign pair_sum = pair_step[BIN_W] ? BIN_MAX : pair_step[BIN_W-1:0];
+  assign count_diff = bin_select(count_read, ~count_other, 1'b1);
+  assign count_above = count_diff[BIN_W] && !(count_read == BIN_MAX && count_other == BIN_MAX);
+
+  // Meander removal of the pieces. The sign is chosen here, so step 1 adds registered operands
+  // with no select in front of its adders.
+  assign keep_sign0 = !restart0 && read_state.last_wipe;
+  assign negate0 = (band0 == BAND_GLO) && second_half0 && !keep_sign0;
+  assign tail0 = sum_select(t1_q.entry.prompt, ~t1_q.entry.prompt_partial, 1'b1);
+  assign neg_tail0 = sum_select(t1_q.entry.prompt_partial, ~t1_q.entry.prompt, 1'b1);
 
   // A restart replaces the state as read, so step 1 sees the fresh state without a mux.
   always_comb begin
@@ -250,14 +266,14 @@ module lmk_bsync
     start_pos_q <= wrap0 ? start_wrap0 : start_pos0;
     at_start_q <= wrap0 ? (t1_q.entry.start_wrap == read_state.edge_residue) :
                           (t1_q.entry.start_residue == read_state.edge_residue);
-    second_half_q <= wrap0 ? (start_wrap0 >= MS_W'(HALF_BIT)) : (start_pos0 >= MS_W'(HALF_BIT));
+    second_half_q <= second_half0;
     batch_q <= batch_rdata;
     read_commit_q <= read_commit;
     match_q <= (read_state.stage != STAGE_NONE) && (read_state.generation == t1_q.entry.generation);
     restart_q <= restart0;
-    neg_prompt_q <= -t1_q.entry.prompt;
-    tail_q <= t1_q.entry.prompt - t1_q.entry.prompt_partial;
-    neg_tail_q <= t1_q.entry.prompt_partial - t1_q.entry.prompt;
+    start_epoch_q <= sum_select(t1_q.entry.epoch, ~EPOCH_W'(t1_q.entry.int_len), 1'b1);
+    piece_q <= negate0 ? sum_select(~t1_q.entry.prompt, '0, 1'b1) : t1_q.entry.prompt;
+    tail_q <= keep_sign0 ? tail0 : neg_tail0;
   end
 
   // STEP 1: USE, SEARCH AND PIECES
@@ -285,7 +301,7 @@ module lmk_bsync
   assign flush1 = t2_q.valid && !t2_q.is_reg && t2_q.entry.status && match;
 
   assign base = ram_state_q;
-  assign contiguous = base.last_valid && (t2_q.entry.start_epoch == base.last_epoch);
+  assign contiguous = base.last_valid && (start_epoch_q == base.last_epoch);
 
   lmk_bsync_search u_search (
       .entry_i     (t2_q.entry),
@@ -315,9 +331,8 @@ module lmk_bsync
       .start_pos_i  (start_pos_q),
       .at_start_i   (at_start_q),
       .second_half_i(second_half_q),
-      .neg_prompt_i (neg_prompt_q),
+      .piece_i      (piece_q),
       .tail_i       (tail_q),
-      .neg_tail_i   (neg_tail_q),
       .state_o      (cut),
       .bit_o        (bit1)
   );

@@ -80,7 +80,6 @@ module lmk_bsync_intake
     push_entry.residue = mod20_finish(cap_digits_q, cap_q.epoch[1:0]);
     // 2^32 is 0 mod 4 and 1 mod 5
     push_entry.residue_wrap = mod20_finish(cap_digits_q + 1'b1, cap_q.epoch[1:0]);
-    push_entry.start_epoch = cap_q.epoch - EPOCH_W'(cap_q.int_len);
     push_entry.start_residue = sub20(push_entry.residue, length_step);
     push_entry.start_wrap = sub20(push_entry.residue_wrap, length_step);
     push_entry.position = sub20(cap_q.ms_in_bit, MS_W'(1));

@@ -14,9 +14,8 @@ module lmk_bsync_piece
     input  logic        [ MS_W-1:0] start_pos_i,    // position of its start
     input  logic                    at_start_i,     // start_pos_i is 0
     input  logic                    second_half_i,  // start_pos_i is 10 or more
-    input  logic signed [SUM_W-1:0] neg_prompt_i,   // -P
-    input  logic signed [SUM_W-1:0] tail_i,         // P minus the partial
-    input  logic signed [SUM_W-1:0] neg_tail_i,     // the partial minus P
+    input  logic signed [SUM_W-1:0] piece_i,        // P, meander removed
+    input  logic signed [SUM_W-1:0] tail_i,         // P minus the partial, meander removed
     output state_t                  state_o,
     output bit_t                    bit_o
 );
@@ -33,12 +32,6 @@ module lmk_bsync_piece
   logic                    broken;
   logic                    start;
   logic                    second_half;
-  logic                    keep_sign;  // the engine already wiped the meander
-  logic signed [SUM_W-1:0] plus_last;
-  logic signed [SUM_W-1:0] minus_last;
-  logic                    negate;
-  logic signed [SUM_W-1:0] value;
-  logic signed [SUM_W-1:0] tail;
   logic                    at_start;
   logic signed [SUM_W-1:0] added;
   logic signed [SUM_W-1:0] added_first;
@@ -66,31 +59,23 @@ module lmk_bsync_piece
 
   // MEANDER-REMOVED PIECES
   assign second_half = second_half_i;
-  assign keep_sign = state_i.last_wipe;
-  assign negate = glo && second_half && !keep_sign;
-  assign value = negate ? neg_prompt_i : entry_i.prompt;
-  assign tail = keep_sign ? tail_i : neg_tail_i;
 
   // The sums restart on every piece at the bit start. A broken bit is never sent, so its sums
   // need no care.
   assign at_start = at_start_i;
-  // Both signs are added side by side from registered operands, to keep the position decision
-  // off the adders.
-  assign plus_last = state_i.sum_last + entry_i.prompt;
-  assign minus_last = state_i.sum_last + neg_prompt_i;
-  assign added = negate ? minus_last : plus_last;
-  assign added_first = state_i.sum_first + entry_i.prompt;
+  assign added = sum_select(state_i.sum_last, piece_i, 1'b0);
+  assign added_first = sum_select(state_i.sum_first, entry_i.prompt, 1'b0);
 
   always_comb begin
     sum_first = at_start ? '0 : state_i.sum_first;
     sum_next  = at_start ? '0 : state_i.sum_last;
     if (!glo || second_half) begin
-      sum_next = at_start ? value : added;
+      sum_next = at_start ? piece_i : added;
     end else if (split) begin
       sum_first = entry_i.prompt_partial;
-      sum_next  = tail;
+      sum_next  = tail_i;
     end else begin
-      sum_first = at_start ? value : added_first;
+      sum_first = at_start ? piece_i : added_first;
     end
   end
 

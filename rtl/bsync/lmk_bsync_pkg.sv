@@ -71,11 +71,10 @@ package lmk_bsync_pkg;
     logic                     partial_valid;
     logic [LEN_W-1:0]         int_len;
     logic [EPOCH_W-1:0]       epoch;
-    logic [EPOCH_W-1:0]       start_epoch;     // epoch - int_len, where the integration began
     logic [MS_W-1:0]          residue;         // epoch mod 20
     logic [MS_W-1:0]          residue_wrap;    // (epoch + 2^32) mod 20
-    logic [MS_W-1:0]          start_residue;   // start_epoch mod 20
-    logic [MS_W-1:0]          start_wrap;      // (start_epoch + 2^32) mod 20
+    logic [MS_W-1:0]          start_residue;   // (epoch - int_len) mod 20, the integration's start
+    logic [MS_W-1:0]          start_wrap;      // (epoch - int_len + 2^32) mod 20
     logic [MS_W-1:0]          position;        // ms-in-bit of the epoch before
     logic [1:0]               lane;            // histogram lane and word of that position
     logic [2:0]               hist_word;
@@ -229,6 +228,36 @@ package lmk_bsync_pkg;
     total = {1'b0, a} + {1'b0, b};
     if (total >= 6'(NUM_BIN)) total = total - 6'(NUM_BIN);
     return total[MS_W-1:0];
+  endfunction
+
+  // CARRY-SELECT SUMS
+  // The halves are added apart and the upper one is picked by the lower carry. Synthesis sizes
+  // each carry network to its layout estimate, and a whole-word ripple that just fits there
+  // misses the cycle in the netlist timing, so the sums of the pipeline are split by hand.
+  localparam int unsigned SUM_HALF = SUM_W / 2;
+  localparam int unsigned BIN_HALF = BIN_W / 2;
+
+  function automatic logic [SUM_W-1:0] sum_select(input logic [SUM_W-1:0] a,
+                                                  input logic [SUM_W-1:0] b, input logic carry);
+    logic [  SUM_HALF:0] low;
+    logic [SUM_HALF-1:0] high;
+    logic [SUM_HALF-1:0] high_carry;
+    low = {1'b0, a[SUM_HALF-1:0]} + {1'b0, b[SUM_HALF-1:0]} + (SUM_HALF + 1)'(carry);
+    high = a[SUM_W-1:SUM_HALF] + b[SUM_W-1:SUM_HALF];
+    high_carry = a[SUM_W-1:SUM_HALF] + b[SUM_W-1:SUM_HALF] + 1'b1;
+    return {low[SUM_HALF] ? high_carry : high, low[SUM_HALF-1:0]};
+  endfunction
+
+  // The carry out stands above the sum
+  function automatic logic [BIN_W:0] bin_select(input logic [BIN_W-1:0] a,
+                                                input logic [BIN_W-1:0] b, input logic carry);
+    logic [BIN_HALF:0] low;
+    logic [BIN_HALF:0] high;
+    logic [BIN_HALF:0] high_carry;
+    low = {1'b0, a[BIN_HALF-1:0]} + {1'b0, b[BIN_HALF-1:0]} + (BIN_HALF + 1)'(carry);
+    high = {1'b0, a[BIN_W-1:BIN_HALF]} + {1'b0, b[BIN_W-1:BIN_HALF]};
+    high_carry = {1'b0, a[BIN_W-1:BIN_HALF]} + {1'b0, b[BIN_W-1:BIN_HALF]} + 1'b1;
+    return {low[BIN_HALF] ? high_carry : high, low[BIN_HALF-1:0]};
   endfunction
 
   function automatic logic [SUM_W-1:0] magnitude(input logic signed [SUM_W-1:0] value);
