@@ -57,7 +57,7 @@ Ports
    * - rd_data_o
      - out
      - 64 bits
-     - the word, one cycle after rd_req_i
+     - the word, two cycles after rd_req_i
 
 Start and rejection
 ~~~~~~~~~~~~~~~~~~~
@@ -78,7 +78,7 @@ From then on the unit watches the source bus, ring 2 x antenna + band, at pair 0
 
 * B before the next block: a repeat, ignored
 * B equal to the next block: the 32 pairs of this phase are taken, and the next block advances by one
-* B after the next block: blocks were lost, and the capture ends. done_o pulses in the cycle after the one in which the bus shows B, and done and rejected are both set from the cycle after that, with complete left clear
+* B after the next block: blocks were lost, and the capture ends. Two cycles after the bus shows B, done_o pulses and done and rejected are both set, with complete left clear
 
 The capture reads only as many blocks as the length needs.
 
@@ -159,9 +159,10 @@ Words 0 to 2047 are in the first macro and 2048 to 4095 in the second.
 A word is written once its 16 samples are known, and the last word of a capture has its unused nibbles written as zero.
 The rest of the memory keeps its contents.
 
-done_o pulses in the cycle in which the last word is written, and in the next cycle busy falls and status done rises.
+In the cycle after the last word is written, done_o pulses, busy falls and status done rises.
 start_sample and phase are valid from the cycle of done_o and keep their values until the next capture finds its first sample.
 The read port is for the search only, and it must not be used while a capture runs.
+The macros give their word late in the cycle after the request, so the unit registers it and rd_data_o holds it in the second cycle after rd_req_i.
 After reset the unit is idle and every status field is zero.
 
 Search
@@ -327,11 +328,11 @@ Timing
 
 Let the start pulse be in cycle t.
 The setup takes the chip base of the first group, the rate of the first bin and the first six code windows (four for the prefetch register and two for the queue).
-The search begins in cycle t_b, which is t + 20 if the code generator grants every request at once and later when port 12 waits in its arbiter.
+The search begins in cycle t_b, which is t + 26 if the code generator grants every request of port 12 as early as its registered grant allows and later when port 12 waits in its arbiter.
 The first sample enters the array in cycle t_b + 4, a pass takes exactly K cycles and the passes follow one another without a gap.
 After the last sample the squarer, the sums and the list take the last 128 lags, and done_o pulses in cycle t_b + P K + 139 for P passes.
 
-The search of 16 lag groups by 41 bins over 4 ms of GPS snapshot (K = 8,184) therefore ends 656 x 8,184 + 159 = 5,368,863 cycles after the start pulse when the port is granted at once.
+The search of 16 lag groups by 41 bins over 4 ms of GPS snapshot (K = 8,184) therefore ends 656 x 8,184 + 165 = 5,368,869 cycles after the start pulse when the port is granted as early as it can be.
 The requirements allow 5.5 million cycles from the start write to the done interrupt.
 With all twelve engine ports asking the code generator in three cycles of four, make test-one TEST=unit_acq_budget measured 5,368,926 cycles for that search (the first pass began 83 cycles after the pulse) and found the true cell.
 The design testbench (make test-one TEST=unit_acq_design) checks every search it runs against the rule above.
