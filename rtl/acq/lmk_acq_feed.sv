@@ -128,12 +128,30 @@ module lmk_acq_feed
     end
   end
 
+  // READ REQUEST
+  // The request is registered, so it is formed from the counters' next values, where the low
+  // four sample bits come to 0.
+  logic rd_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_q <= 1'b0;
+    end else if (start_i) begin
+      rd_req_q <= 1'b1;
+    end else if (active_q) begin
+      rd_req_q <= tag.pass_end ? !tag.final_sample : sample_q[3:0] == 4'hF;
+    end else begin
+      rd_req_q <= 1'b0;
+    end
+  end
+
   assign active_o  = active_q;
-  assign rd_req_o  = active_q && sample_q[3:0] == 4'd0;
+  assign rd_req_o  = rd_req_q;
   assign rd_addr_o = sample_q[SAMPLE_INDEX_W-1:4];
 
   // MEMORY DATA
-  // The read data arrive late in their cycle from the macro, so they are registered first.
+  // The snapshot registers its read data, so the word arrives two cycles after the request and
+  // meets the sample select stage directly.
   logic                        valid1_q;
   logic                        read1_q;
   logic                        load1_q;
@@ -165,7 +183,6 @@ module lmk_acq_feed
   logic                        load_sel_q;
   logic     [TRIG_INDEX_W-1:0] index_sel_q;
   acq_tag_t                    tag_sel_q;
-  logic     [            63:0] data_q;
   logic     [            63:0] word_q;
   logic     [             3:0] nibble;
 
@@ -186,15 +203,12 @@ module lmk_acq_feed
       index_sel_q <= index1_q;
       tag_sel_q   <= tag1_q;
     end
-    if (read1_q) begin
-      data_q <= rd_data_i;
-    end
     if (valid_sel_q) begin
-      word_q <= read_sel_q ? data_q >> 4 : word_q >> 4;
+      word_q <= read_sel_q ? rd_data_i >> 4 : word_q >> 4;
     end
   end
 
-  assign nibble = read_sel_q ? data_q[3:0] : word_q[3:0];
+  assign nibble = read_sel_q ? rd_data_i[3:0] : word_q[3:0];
   assign load_o = load_sel_q;
 
   // CARRIER WIPE
@@ -247,6 +261,7 @@ module lmk_acq_feed
 
   // ASSERTIONS
   `LMK_ASSERT(a_start_idle, start_i |-> !active_q, clk_i, rst_ni)
+  `LMK_ASSERT(a_read_due, rd_req_q == (active_q && sample_q[3:0] == 4'd0), clk_i, rst_ni)
   `LMK_ASSERT(a_rotation_range,
               valid_sel_q |-> rot_i <= 24 && rot_i >= -24 && rot_q <= 24 && rot_q >= -24, clk_i,
               rst_ni)

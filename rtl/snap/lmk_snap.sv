@@ -343,15 +343,31 @@ module lmk_snap
     );
   end
 
+  // READ DATA
+  // The macro's read data arrive late in the cycle after the request, so the word is registered
+  // and leaves the unit two cycles after its request.
+  logic        rd_pending_q;
+  logic [63:0] rd_data_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_macro_q <= 1'b0;
-    end else if (rd_req_i) begin
-      rd_macro_q <= rd_addr_i[SNAP_ADDR_W-1];
+      rd_macro_q   <= 1'b0;
+      rd_pending_q <= 1'b0;
+    end else begin
+      rd_pending_q <= rd_req_i;
+      if (rd_req_i) begin
+        rd_macro_q <= rd_addr_i[SNAP_ADDR_W-1];
+      end
     end
   end
 
-  assign rd_data_o = ram_rdata[rd_macro_q];
+  always_ff @(posedge clk_i) begin
+    if (rd_pending_q) begin
+      rd_data_q <= ram_rdata[rd_macro_q];
+    end
+  end
+
+  assign rd_data_o = rd_data_q;
 
   // STATUS
   // The start sample is formed once the first captured sample is known, with the capture's band.
@@ -381,7 +397,18 @@ module lmk_snap
     status_o.phase = first_phase;
   end
 
-  assign done_o = path_last || overrun;
+  // The done pulse leaves with busy falling and status done rising
+  logic done_pulse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pulse_q <= 1'b0;
+    end else begin
+      done_pulse_q <= path_last || overrun;
+    end
+  end
+
+  assign done_o = done_pulse_q;
   assign busy_o = busy_q;
 
   // The capture follows the ring buses alone, and the round timing is not needed.
@@ -397,6 +424,7 @@ module lmk_snap
   `LMK_ASSERT(a_read_idle, rd_req_i |-> !busy_q && !wr, clk_i, rst_ni)
   `LMK_ASSERT(a_write_busy, wr |-> busy_q, clk_i, rst_ni)
   `LMK_ASSERT(a_exclusive, !(busy_q && acq_busy_i), clk_i, rst_ni)
+  `LMK_ASSERT(a_done_with_status, done_o |-> done_q && !busy_q, clk_i, rst_ni)
 
   assign early_block = source.valid && source.pair == '0 && $signed(source.block - next_low_q) >= 0;
 

@@ -82,15 +82,19 @@ module tb_acq;
   longint unsigned reads;
   longint unsigned word0_cycles[$];
 
+  // The snapshot unit gives the word two cycles after its request
+  logic [63:0] rd_word;
+
   always @(posedge clk) begin
+    rd_data <= rd_word;
     if (rst_n && rd_req) begin
-      rd_data <= snap.memory[rd_addr];
+      rd_word <= snap.memory[rd_addr];
       reads++;
       if (snap_busy) fail($sformatf("snapshot read of word %0d while a capture runs", rd_addr));
       if (!snap.known[rd_addr]) fail($sformatf("read of snapshot word %0d, never written", rd_addr));
       if (rd_addr == 0) word0_cycles.push_back(cycle);
     end else begin
-      rd_data <= {$urandom, $urandom};
+      rd_word <= {$urandom, $urandom};
     end
   end
 
@@ -140,12 +144,21 @@ module tb_acq;
     end
   end
 
-  // Grant is combinational, as from the arbiter, after a random wait
+  // Grant is registered, as from the arbiter: decided in the cycle before from a request that is
+  // still held, after a random wait, and never in two cycles in a row
+  logic gnt_q;
+
   always @(posedge clk) begin
-    if (!rst_n || !cgen_req.valid || cgen_gnt) stall <= $urandom_range(grant_stall);
-    else if (stall > 0) stall <= stall - 1;
+    if (!rst_n) begin
+      gnt_q <= 1'b0;
+      stall <= $urandom_range(grant_stall);
+    end else begin
+      gnt_q <= cgen_req.valid && !gnt_q && stall == 0;
+      if (!cgen_req.valid || gnt_q) stall <= $urandom_range(grant_stall);
+      else if (stall > 0) stall <= stall - 1;
+    end
   end
-  assign cgen_gnt = rst_n && cgen_req.valid && stall == 0;
+  assign cgen_gnt = gnt_q;
 
   // RECORD SINK
   rec_t         taken[$];

@@ -522,6 +522,7 @@ module tb_acq_design;
       tb_rd_addr = SNAP_ADDR_W'(w);
       @(negedge clk);
       tb_rd_req = 1'b0;
+      @(negedge clk);
       if (rd_data !== ref_memory[w]) begin
         fail($sformatf("memory word %0d is %h, expected %h", w, rd_data, ref_memory[w]));
         if (errors > 10) return;
@@ -614,8 +615,9 @@ module tb_acq_design;
       fail({name, ": the bus does not skip a block"});
     end
     @(negedge clk);
-    if (!snap_done) fail({name, ": no done pulse in the cycle after the skipped block"});
+    if (snap_done) fail({name, ": done pulse in the cycle after the skipped block"});
     @(negedge clk);
+    if (!snap_done) fail({name, ": no done pulse two cycles after the skipped block"});
     if (snap_busy || snap_status.busy || !snap_status.done || !snap_status.rejected
         || snap_status.complete) begin
       fail($sformatf("%s: busy %0b, status busy %0b done %0b rejected %0b complete %0b", name,
@@ -762,9 +764,9 @@ module tb_acq_design;
     $display("%s: %0d passes, %0d cycles of passes, began %0d and done %0d cycles after the start",
              name, int'(cfg.lag_count) * int'(cfg.bin_count), pass_cycles,
              search_begin - start_cycle, cycles);
-    // The search begins once six code windows are in, at t + 20 at the earliest, and done
+    // The search begins once six code windows are in, at t + 26 at the earliest, and done
     // follows 139 cycles after the passes.
-    if (search_begin < start_cycle + 20 || search_done != search_begin + pass_cycles + 139) begin
+    if (search_begin < start_cycle + 26 || search_done != search_begin + pass_cycles + 139) begin
       fail($sformatf(
            "%s: search began %0d and ended %0d cycles after the start",
            name,
@@ -772,7 +774,7 @@ module tb_acq_design;
            search_done - start_cycle
            ));
     end
-    if (engine_load == 0 && search_begin != start_cycle + 20) begin
+    if (engine_load == 0 && search_begin != start_cycle + 26) begin
       fail($sformatf(
            "%s: began %0d cycles after the start with an idle arbiter",
            name,
