@@ -107,25 +107,29 @@ module lmk_acq
   assign take_settings = start_q && state_q == STATE_IDLE;
 
   // SEARCH SETTINGS
-  acq_cfg_t                         cfg_q;
-  logic signed [        FDMA_W-1:0] fdma_q;
-  logic        [    REC_TIME_W-1:0] start_sample_q;
-  logic        [        CHIP_W-1:0] code_len_q;
-  logic        [WINDOW_COUNT_W-1:0] windows_q;
+  acq_cfg_t                      cfg_q;
+  logic     [    REC_TIME_W-1:0] start_sample_q;
+  logic     [              15:0] aux_q;  // PRN or signed GLONASS channel of the record
+  logic     [        CHIP_W-1:0] code_len_q;
+  logic     [WINDOW_COUNT_W-1:0] windows_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
-      fdma_q <= '0;
       start_sample_q <= '0;
+      aux_q <= '0;
       code_len_q <= CHIP_W'(GPS_CODE_LEN);
       windows_q <= '0;
     end else if (take_settings) begin
       cfg_q <= request_q.cfg;
-      fdma_q <= request_q.fdma;
       start_sample_q <= request_q.start_sample;
+      if (request_q.cfg.band == BAND_GLO) begin
+        aux_q <= 16'($signed(request_q.fdma));
+      end else begin
+        aux_q <= 16'(request_q.cfg.prn);
+      end
       code_len_q <= code_length(request_q.cfg.band);
-      windows_q <= WINDOW_COUNT_W'((cmn + CMN_W'(CODE_WIN - 1)) >> 4);
+      windows_q  <= WINDOW_COUNT_W'((cmn + CMN_W'(CODE_WIN - 1)) >> 4);
     end
   end
 
@@ -305,6 +309,7 @@ module lmk_acq
   logic                       done_q;
   logic                       done_pulse_q;
   logic                       rejected_q;
+  logic                       glo_q;  // band flag of the record, apart from the settings
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,6 +321,7 @@ module lmk_acq
       result_q <= '0;
       noise_sum_q <= '0;
       noise_count_q <= '0;
+      glo_q <= 1'b0;
     end else begin
       done_pulse_q <= 1'b0;
       if (accept) begin
@@ -344,6 +350,7 @@ module lmk_acq
             result_q <= peak;
             noise_sum_q <= noise_sum;
             noise_count_q <= noise_count;
+            glo_q <= cfg_q.band == BAND_GLO;
           end
         end
         default: begin
@@ -378,9 +385,9 @@ module lmk_acq
     rec_o = '0;
     rec_o.kind = REC_ACQ;
     rec_o.slot = REC_NO_SLOT;
-    rec_o.flags[DUMP_F_BAND] = cfg_q.band == BAND_GLO;
+    rec_o.flags[DUMP_F_BAND] = glo_q;
     rec_o.sample_time = start_sample_q;
-    rec_o.aux = cfg_q.band == BAND_GLO ? 16'($signed(fdma_q)) : 16'(cfg_q.prn);
+    rec_o.aux = aux_q;
     for (int entry = 0; entry < ACQ_PEAKS; entry++) begin
       rec_o.payload[64*entry+:32] = result_q[entry].power;
       rec_o.payload[64*entry+32+:32] = {result_q[entry].bin, result_q[entry].lag};
@@ -390,7 +397,19 @@ module lmk_acq
   end
 
   // The record follows done_o by one cycle.
-  assign rec_valid_o = state_q == STATE_RECORD && !done_pulse_q;
+  logic rec_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else if (done_pulse_q) begin
+      rec_valid_q <= 1'b1;
+    end else if (rec_ready_i) begin
+      rec_valid_q <= 1'b0;
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
 
   logic unused;
 
@@ -405,6 +424,8 @@ module lmk_acq
   `LMK_ASSERT(a_feed_idle_after, state_q == STATE_RECORD |-> !feed_active && !power_busy, clk_i,
               rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_record_hold, rec_valid_o, rec_ready_i, rec_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_record_in_state, rec_valid_o == (state_q == STATE_RECORD && !done_pulse_q), clk_i,
+              rst_ni)
   `LMK_ASSERT_KNOWN(a_known_done, done_o, clk_i, rst_ni)
 
 endmodule

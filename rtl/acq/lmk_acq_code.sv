@@ -84,6 +84,8 @@ module lmk_acq_code
   // REQUEST REGISTER
   logic               req_valid_q;
   logic  [CHIP_W-1:0] req_chip_q;
+  band_e              req_band_q;  // copies of the signal, so the port leaves from its own flops
+  logic  [ PRN_W-1:0] req_prn_q;
   dest_t              req_dest_q;
   logic               req_free;
   logic               grant;
@@ -100,11 +102,17 @@ module lmk_acq_code
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_chip_q  <= '0;
+      req_band_q  <= BAND_GPS;
+      req_prn_q   <= '0;
       req_dest_q  <= '0;
     end else if (start_i) begin
       req_valid_q <= 1'b0;
     end else if (req_free) begin
       req_valid_q <= str_issue || pre_issue;
+      if (str_issue || pre_issue) begin
+        req_band_q <= band_i;
+        req_prn_q  <= prn_i;
+      end
       if (str_issue) begin
         req_chip_q <= str_chip_q;
         req_dest_q <= '{stream: 1'b1, word: '0};
@@ -118,8 +126,8 @@ module lmk_acq_code
   always_comb begin
     cgen_req_o = '0;
     cgen_req_o.valid = req_valid_q;
-    cgen_req_o.band = band_i;
-    cgen_req_o.prn = prn_i;
+    cgen_req_o.band = req_band_q;
+    cgen_req_o.prn = req_prn_q;
     cgen_req_o.chip = req_chip_q;
   end
 
