@@ -286,6 +286,7 @@ module lmk_corr
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .set_i    (set_q),
+      .advance_i(at_swap && (set_q != time_i.phase + 1'b1)),
       .clear_i  (at_tic && (op_q == OP_STATUS)),
       .ev_i     (ev_q),
       .rot_i    (rot_q),

@@ -5,7 +5,8 @@ module lmk_corr_acc
 (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    input  logic         [PHASE_W-1:0] set_i,
+    input  logic         [PHASE_W-1:0] set_i,     // read by the assertions only
+    input  logic                       advance_i, // the set steps by one on this edge
     input  logic                       clear_i,   // discard the set
     /* verilator lint_off UNUSEDSIGNAL */
     input  corr_acc_ev_t               ev_i,      // the dump itself is taken by the engine
@@ -19,10 +20,15 @@ module lmk_corr_acc
 
   localparam int unsigned TERM_W = ROT_W + 1;
 
+  // SETS
+  // Entry 0 holds the active set, and entry k the set k after it. The entries turn by one when the
+  // set advances, so no read or write selects by the set number, whose fan-out would be wide.
   epl_t [NUM_PHASE-1:0] total_q;
   epl_t [NUM_PHASE-1:0] total_d;
+  epl_t [NUM_PHASE-1:0] total_new;
   epl_t [NUM_PHASE-1:0] partial_q;
   epl_t [NUM_PHASE-1:0] partial_d;
+  epl_t [NUM_PHASE-1:0] partial_new;
   epl_t [          1:0] term;
   epl_t                 base;
   epl_t                 after_first;
@@ -62,7 +68,7 @@ module lmk_corr_acc
   assign restart1 = ev_i.valid && ev_i.restart && ev_i.lane;
 
   always_comb begin
-    base = restart0 ? '0 : total_q[set_i];
+    base = restart0 ? '0 : total_q[0];
     after_first.e_i = base.e_i + term[0].e_i;
     after_first.e_q = base.e_q + term[0].e_q;
     after_first.p_i = base.p_i + term[0].p_i;
@@ -75,17 +81,22 @@ module lmk_corr_acc
     pair_sum.p_q = base.p_q + term[0].p_q + term[1].p_q;
     pair_sum.l_i = base.l_i + term[0].l_i + term[1].l_i;
     pair_sum.l_q = base.l_q + term[0].l_q + term[1].l_q;
-    snapshot = ev_i.lane ? after_first : total_q[set_i];
+    snapshot = ev_i.lane ? after_first : total_q[0];
 
-    total_d = total_q;
-    partial_d = partial_q;
-    total_d[set_i] = restart1 ? term[1] : pair_sum;
+    total_new = total_q;
+    partial_new = partial_q;
+    total_new[0] = restart1 ? term[1] : pair_sum;
     if (ev_i.valid && ev_i.take_partial) begin
-      partial_d[set_i] = snapshot;
+      partial_new[0] = snapshot;
     end
     if (clear_i) begin
-      total_d[set_i]   = '0;
-      partial_d[set_i] = '0;
+      total_new[0]   = '0;
+      partial_new[0] = '0;
+    end
+
+    for (int k = 0; k < NUM_PHASE; k++) begin
+      total_d[k]   = advance_i ? total_new[(k+1)%NUM_PHASE] : total_new[k];
+      partial_d[k] = advance_i ? partial_new[(k+1)%NUM_PHASE] : partial_new[k];
     end
   end
 
@@ -100,8 +111,9 @@ module lmk_corr_acc
   end
 
   assign total_o   = snapshot;
-  assign partial_o = (ev_i.valid && ev_i.take_partial) ? snapshot : partial_q[set_i];
+  assign partial_o = (ev_i.valid && ev_i.take_partial) ? snapshot : partial_q[0];
 
+  `LMK_ASSERT(acc_set_steps, set_i == PHASE_W'($past(set_i) + $past(advance_i)), clk_i, rst_ni)
   `LMK_ASSERT(acc_clear_idle, clear_i |-> !(ev_i.valid || (|ev_i.integrate)), clk_i, rst_ni)
 
 endmodule
