@@ -16,6 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join("dv", "mutants", "table.csv")
 WAIVERS = os.path.join("dv", "mutants", "waivers.csv")
 EQUIVALENT = os.path.join("dv", "mutants", "equivalent.csv")
+TEST_LIST = os.path.join("dv", "tests", "tests.txt")
 UNITS = ["dfe", "sched", "corr", "cgen", "tbase", "rec", "csr", "loop", "bsync", "snap", "acq"]
 TOTAL = 30
 MINIMUM_SHARE = 2
@@ -525,8 +526,20 @@ def apply_row(row, destination):
     return True
 
 
+def keep_first_seed(folder, test):
+    """Cut the copy's test list down to the first listed seed of the test, with its time limit."""
+    path = os.path.join(folder, TEST_LIST)
+    if not os.path.exists(path):
+        return
+    with open(path) as handle:
+        entries = [line for line in handle if line.split("#", 1)[0].split()[:1] == [test]]
+    with open(path, "w") as handle:
+        handle.writelines(entries[:1])
+
+
 def run_test(folder, test, timeout):
     """Outcome of one make test in a copy: passed, failed, build-error or timeout."""
+    keep_first_seed(folder, test)
     log_path = os.path.join(folder, "mutant.log")
     start = time.time()
     with open(log_path, "w") as log:
