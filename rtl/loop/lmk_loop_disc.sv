@@ -44,6 +44,8 @@ module lmk_loop_disc
   localparam int unsigned TAP_E = 0;
   localparam int unsigned TAP_P = 1;
   localparam int unsigned TAP_L = 2;
+  localparam logic signed [FLL_DISC_W-1:0] WIDE = FLL_DISC_W'(EIGHTH);  // signed, for the compares
+  localparam logic signed [FLL_DISC_W-1:0] TURN_HALF = FLL_DISC_W'(HALF);
 
   // PROMPT PRODUCTS, PP x PN
   logic signed [      MUL_W-1:0] cross_part_q;
@@ -266,11 +268,10 @@ module lmk_loop_disc
         logic                         wide;
         logic                         wide_before;
         angle = FLL_DISC_W'(cordic_z_out);
-        wide = (angle >= FLL_DISC_W'(EIGHTH)) || (angle <= -FLL_DISC_W'(EIGHTH));
-        wide_before = (fll_disc_last_i >= FLL_DISC_W'(EIGHTH))
-                   || (fll_disc_last_i <= -FLL_DISC_W'(EIGHTH));
+        wide = (angle >= WIDE) || (angle <= -WIDE);
+        wide_before = (fll_disc_last_i >= WIDE) || (fll_disc_last_i <= -WIDE);
         if ((length_i == LEN_W'(1)) && !pulled_i && dot_q[MUL_W-1] && wide && wide_before) begin
-          angle = (angle > 0) ? angle - FLL_DISC_W'(HALF) : angle + FLL_DISC_W'(HALF);
+          angle = (angle > 0) ? angle - TURN_HALF : angle + TURN_HALF;
         end
         fll_disc_q <= angle + (FLL_DISC_W'(step_before_i) <<< 4);
       end
