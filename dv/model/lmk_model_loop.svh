@@ -71,6 +71,7 @@ typedef struct {
   bit              phase_lock;
   bit              power_lock;
   bit              lost;
+  bit              pulled_in;
   int unsigned     timer;
   longint          k;
   int unsigned     length;         // actual length n
@@ -567,6 +568,7 @@ class lmk_model_loop;
     entry.phase_lock = state[s].phase_lock;
     entry.power_lock = state[s].power_lock;
     entry.lost = state[s].lost;
+    entry.pulled_in = state[s].pulled_in;
     entry.timer = state[s].timer;
     entry.k = state[s].k;
     entry.length = n;

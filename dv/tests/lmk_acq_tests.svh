@@ -855,10 +855,13 @@ class lmk_acq_tests;
   endtask
 
   // CLONE ONTO THE NEIGHBORING ANTENNA DURING ROLL
-  // Four antennas around the 3 m body at 4 rpm. The source is tracked by the hardware loops, and
-  // the clone carries offsets from the geometry. The target must reach phase lock within 20 ms of
-  // its start, and its epoch count must continue the source's. The short run checks the clone and
-  // the target's first dumps only.
+  // Four antennas around the 3 m body at 4 rpm. The source is tracked by the hardware loops from
+  // 30 Hz off, and the clone carries offsets from the geometry. Every record
+  // of both slots is compared with the model, which takes the loops' copy of the integrators. The
+  // target must reach phase lock within 20 ms of its start, and its epoch count must continue the
+  // source's. The short run clones after the source's first four tracking dumps and checks the
+  // target's first five dumps, from the third of which on the integration runs on the rates that
+  // the copied integrators gave.
   static task acq_clone_lock(lmk_env env, string name, bit full);
     lmk_acq_bench bench = new(env, name, 1'b1);
     lmk_model_rec observed[$];
@@ -882,8 +885,13 @@ class lmk_acq_tests;
     bench.pull_in_profile(0);
     start = bench.block_ahead(BAND_GPS, 6);
     arm = bench.truth(0, 0, start, 1);
+
+    // The source starts 30 Hz off, so its frequency integrator still moves by hertz per dump at
+    // the clone, and a target that started from its dump's rate instead of the copied integrator
+    // would commit other rates
+    arm.carr_rate += 32'(longint'($floor(30.0 * 4.0 / 40.0e6 * 4294967296.0 + 0.5)));
     bench.arm_owned(4, arm, 1'b1);
-    while (env.fe.strobes < start * 256 + (full ? 20 : 2) * 40_000) env.wait_cycles(2000);
+    while (env.fe.strobes < start * 256 + (full ? 20 : 6) * 40_000) env.wait_cycles(2000);
 
     bench.geometry_offsets(0, 0, 1, env.fe.strobes + 2000, code_offset, carr_offset, freq_offset);
     bench.wait_round_offset(100);
@@ -905,7 +913,7 @@ class lmk_acq_tests;
     $display("%s: offsets code %0d carrier %0d frequency %0d, target starts at input sample %0d", name,
              code_offset, carr_offset, freq_offset, target_start);
 
-    while (env.fe.strobes < target_start + (full ? 24 : 3) * 40_000) begin
+    while (env.fe.strobes < target_start + (full ? 24 : 6) * 40_000) begin
       env.wait_cycles(8000);
       bench.loop_lock(17, lock);
       if (lock[0] && locked_at == 0 && env.fe.strobes > target_start) locked_at = env.fe.strobes;
@@ -922,6 +930,9 @@ class lmk_acq_tests;
       bench.fail($sformatf("target slot 17 is in loop stage %s with generation %0d, so no dump of the clone was compared",
                            bench.model.loop.state[17].stage.name(), bench.model.loop.state[17].gen));
     bench.check_epochs(observed, 4, 17, GPS_CODE_LEN);
+    if (bench.count_dumps(observed, 17) < 4)
+      bench.fail($sformatf("target slot 17 wrote %0d dumps, too few to show the copied integrators",
+                           bench.count_dumps(observed, 17)));
   endtask
 
   // ACQUISITION TO TRACKING HANDOVER

@@ -257,6 +257,21 @@ class lmk_loop_bench extends lmk_track_bench;
              value[0][5:4], value[0][0], value[0][1], real'(value[1]) / 256.0);
   endtask
 
+  // Loop words of the slots after each of their dumps, up to the given input sample
+  task follow_loop_words(int slots[], longint unsigned until_strobe);
+    int unsigned seen[NUM_SLOT];
+    foreach (slots[k]) seen[slots[k]] = model.expect_slot[slots[k]].size();
+    while (env.fe.strobes < until_strobe) begin
+      env.wait_cycles(1000);
+      model.advance(env.cycle());
+      foreach (slots[k]) begin
+        if (model.expect_slot[slots[k]].size() == seen[slots[k]]) continue;
+        seen[slots[k]] = model.expect_slot[slots[k]].size();
+        check_loop_words(slots[k], $sformatf("dump %0d", seen[slots[k]]));
+      end
+    end
+  endtask
+
   task check_bsync_words(int unsigned slot, string where);
     bit [31:0] value;
     bit [1:0] resp;
@@ -487,18 +502,22 @@ class lmk_loop_tests;
     tic = 4 * ((first_sample + 64'(length_ms - 8) * 40_000) / 4);
     bench.periodic_tic(tic, 40_000, 1);
 
+    // The short run reads the loop words after every dump, where a difference first shows
+    if (length_ms < 200) bench.follow_loop_words(slots, tic - 20_000);
+
     // One TIC only, so the periodic source stops before its second
     while (env.fe.strobes < tic + 1000) env.wait_cycles(500);
     env.host.write(R_TIC_CTRL, 32'h0);
+    if (length_ms < 200) bench.follow_loop_words(slots, first_sample + 64'(length_ms) * 40_000 - 20_000);
     while (env.fe.strobes < first_sample + 64'(length_ms) * 40_000) env.wait_cycles(2000);
     foreach (slots[k]) bench.check_loop_words(slots[k], "end of run");
     bench.finish(observed);
     if ($test$plusargs("DEBUG_LOOP"))
       foreach (bench.model.loop.trace[t]) begin
         lmk_loop_trace_t entry = bench.model.loop.trace[t];
-        $display("loop slot %0d epoch %0d stage %0d carr %0d code %h step %0d eU %0d DF %0d DD %0d C/N0 %0d lock %0d%0d",
+        $display("loop slot %0d epoch %0d stage %0d carr %0d code %h step %0d eU %0d DF %0d DD %0d C/N0 %0d lock %0d%0d pulled in %0d",
                  entry.slot, entry.epoch, entry.stage, $signed(entry.carr_rate), entry.code_rate, entry.step,
-                 entry.eu, entry.df, entry.dd, entry.cn0, entry.phase_lock, entry.power_lock);
+                 entry.eu, entry.df, entry.dd, entry.cn0, entry.phase_lock, entry.power_lock, entry.pulled_in);
       end
     foreach (slots[k]) begin
       lmk_loop_trace_t entry;
