@@ -334,7 +334,7 @@ After the last sample the squarer, the sums and the list take the last 128 lags,
 
 The search of 16 lag groups by 41 bins over 4 ms of GPS snapshot (K = 8,184) therefore ends 656 x 8,184 + 165 = 5,368,869 cycles after the start pulse when the port is granted as early as it can be.
 The requirements allow 5.5 million cycles from the start write to the done interrupt.
-With all twelve engine ports asking the code generator in three cycles of four, make test-one TEST=unit_acq_budget measured 5,368,926 cycles for that search (the first pass began 83 cycles after the pulse) and found the true cell.
+With all twelve engine ports asking the code generator in three cycles of four, make test-one TEST=unit_acq_budget measured 5,368,930 cycles for that search (the first pass began 87 cycles after the pulse) and found the true cell.
 The design testbench (make test-one TEST=unit_acq_design) checks every search it runs against the rule above.
 
 Reset
