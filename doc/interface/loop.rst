@@ -443,7 +443,7 @@ The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks t
 
 The pull-in profile must take a slot armed from a search result into phase and power lock.
 Its pull-in range is a carrier offset of at least half a search bin (250 Hz), either sign, together with a code offset of half a chip, at 35 dB-Hz and above.
-Its pull-in time is 600 ms: from then on the slot holds phase and power lock, and its carrier slips no half cycle.
+Its pull-in time is 800 ms: by then the slot has phase and power lock, and from then on it declares no loss and its carrier slips no half cycle.
 The FLL's extended range at 1 ms covers the carrier offset, and the DLL's discriminator is linear over the half chip.
 The DLL at 4 Hz takes most of the time, because the prompt is halved at half a chip and phase lock needs it near full.
 The pull-in campaign of ``make loop-targets`` measures both from 250 Hz and 300 Hz.
