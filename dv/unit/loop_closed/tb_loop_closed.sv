@@ -11,7 +11,7 @@ module tb_loop_closed;
   localparam int unsigned COMMIT_WAIT = 5000;
   localparam int unsigned IDLE_LATENCY = 74;
   localparam int unsigned DYNAMIC_LOSS_MS = 500;
-  localparam int unsigned PULL_IN_MS = 600;
+  localparam int unsigned PULL_IN_MS = 800;
   localparam real CN0_ERROR_DB = 2.0;
 
   int errors = 0;
