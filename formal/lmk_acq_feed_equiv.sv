@@ -110,7 +110,6 @@ module lmk_acq_feed_equiv
       assume (u_gold.tag1_q == u_gate.tag1_q);
       assume (u_gold.index_sel_q == u_gate.index_sel_q);
       assume (u_gold.tag_sel_q == u_gate.tag_sel_q);
-      assume (u_gold.data_q == u_gate.data_q);
       assume (u_gold.word_q == u_gate.word_q);
       assume (u_gold.x_i_q == u_gate.x_i_q);
       assume (u_gold.x_q_q == u_gate.x_q_q);
@@ -136,13 +135,12 @@ module lmk_acq_feed_equiv
 
   // LEMMAS
   // The copies may differ only in the first-sample flag while no pass runs, and in the read
-  // flags and the read word until the first read of a pass.
+  // flags while their stage holds no sample.
   always_comb begin
     l_first: assert (u_gold.first_q == u_gate.first_q || !u_gold.active_q);
     l_read1: assert (u_gold.read1_q == u_gate.read1_q || !u_gold.valid1_q);
     l_read_sel: assert (u_gold.read_sel_q == u_gate.read_sel_q || !u_gold.valid_sel_q);
-    l_data: assert (u_gold.data_q == u_gate.data_q
-                    || !u_gold.valid_sel_q && (!u_gold.valid1_q || u_gold.read1_q));
+    l_rd_req: assert (u_gold.rd_req_q == u_gate.rd_req_q);
     l_start: assert (!u_gold.active_q || u_gold.valid1_q || u_gold.sample_q == '0);
     l_active: assert (u_gold.active_q == u_gate.active_q);
     l_sample: assert (u_gold.sample_q == u_gate.sample_q);
