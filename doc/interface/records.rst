@@ -306,6 +306,8 @@ Intake and FIFO
 
 The intake takes records from five sources: the dump bus, the timebase, bit synchronization, the search and the error latch.
 Each of the first four is a valid and ready handshake in which valid is held until ready.
+The intake registers its grant.
+In each cycle it decides which source it takes in the next cycle, among those that offer a record and are not taken in the current cycle, so a ready is only ever asserted to a source whose valid is high, and at the earliest in the cycle after that valid rises.
 The dump bus is served first whenever the record taken before was from another source, so dumps get at least every other record.
 The other four are served in rotation in the order above, skipping any with nothing to offer, and a record from the dump bus does not move the rotation.
 A stored record takes two cycles of the FIFO write port (256 bits a cycle), so the intake stores at most one record every two cycles, 32 in a 64-cycle phase. A record that is dropped takes one cycle.
@@ -345,7 +347,7 @@ It starts a burst for the oldest FIFO record not yet issued when all of these ho
 * (I + 1) mod size is not rd_index.
 
 The burst writes ring entry I at address base + 64 I, and I then advances modulo size.
-Its write data follows in order and may start in the cycle in which AWVALID rises, before AWREADY.
+Its write data follows in order through a register, from the cycle after AWVALID rises at the earliest, and may start before AWREADY.
 The write index advances by one, modulo size, at the end of each cycle that takes an OKAY response for a burst issued since the last restart.
 Responses come in order because every burst uses ID 0.
 A burst is in flight from the cycle its AWVALID rises until its response is taken.
