@@ -62,16 +62,6 @@ module lmk_rec_intake
     rec_type_e                kind;
   } image_t;
 
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
   // ERROR LATCH
   logic [NUM_CODE-1:0][PENDING_W-1:0] pending_q;
   logic [  CODE_W-1:0]                code_turn_q;
@@ -111,15 +101,22 @@ module lmk_rec_intake
   end
 
   // SOURCE ROTATION
+  // The grant is registered. It is decided one cycle ahead among the sources that offer a record
+  // and are not taken in this cycle, which still offer it in the next one because valid is held
+  // until ready. A stored record blocks the write port for the cycle after it, so no grant is
+  // decided for that cycle.
   logic [NUM_SOURCE-1:0] request;
-  logic [NUM_SOURCE-1:0] grant;
+  logic [NUM_SOURCE-1:0] candidate;
+  logic [NUM_SOURCE-1:0] grant_q;
   logic [  SOURCE_W-1:0] source_turn_q;  // next of the other sources
   logic                  dump_turn_q;    // the dump bus goes first
   logic [  SOURCE_W-1:0] source_pick;
   logic                  source_any;
+  logic                  decide;
+  logic [  SOURCE_W-1:0] pick_q;         // source taken in this cycle
   logic                  accept;
-  logic                  row0_q;  // row 0 of the stage is written this cycle
-  logic                  row1_q;  // row 1 of the stage is written this cycle
+  logic                  row0_q;         // row 0 of the stage is written this cycle
+  logic                  row1_q;         // row 1 of the stage is written this cycle
   logic [   COUNT_W-1:0] count_q;
   logic                  full;
   logic                  store;
@@ -129,13 +126,14 @@ module lmk_rec_intake
   assign request[SOURCE_SYNC]  = sync_valid_i;
   assign request[SOURCE_ACQ]   = acq_valid_i;
   assign request[SOURCE_ERROR] = error_any;
+  assign candidate             = request & ~grant_q;
 
   // Dumps take every other record at least, so twelve dumps of a phase clear in 48 cycles and
   // no engine holds a dump into its next block. The other sources rotate among themselves.
   always_comb begin
     source_any  = 1'b0;
     source_pick = source_turn_q;
-    if (dump_turn_q && request[SOURCE_DUMP]) begin
+    if (dump_turn_q && candidate[SOURCE_DUMP]) begin
       source_any  = 1'b1;
       source_pick = SOURCE_W'(SOURCE_DUMP);
     end
@@ -147,32 +145,26 @@ module lmk_rec_intake
       end
       // Check the index before the read so that synthesis sees it bounded
       if (index < NUM_SOURCE) begin
-        if (!source_any && request[index]) begin
+        if (!source_any && candidate[index]) begin
           source_any  = 1'b1;
           source_pick = SOURCE_W'(index);
         end
       end
     end
-    if (!source_any && request[SOURCE_DUMP]) begin
+    if (!source_any && candidate[SOURCE_DUMP]) begin
       source_any  = 1'b1;
       source_pick = SOURCE_W'(SOURCE_DUMP);
     end
   end
 
-  assign accept = ready_q && !row0_q && source_any;
+  assign decide = source_any && !store;
+  assign accept = grant_q != '0;
 
-  always_comb begin
-    grant = '0;
-    if (accept) begin
-      grant[source_pick] = 1'b1;
-    end
-  end
-
-  assign dump_ready_o = grant[SOURCE_DUMP];
-  assign tbase_ready_o = grant[SOURCE_TBASE];
-  assign sync_ready_o = grant[SOURCE_SYNC];
-  assign acq_ready_o = grant[SOURCE_ACQ];
-  assign take_error = grant[SOURCE_ERROR];
+  assign dump_ready_o = grant_q[SOURCE_DUMP];
+  assign tbase_ready_o = grant_q[SOURCE_TBASE];
+  assign sync_ready_o = grant_q[SOURCE_SYNC];
+  assign acq_ready_o = grant_q[SOURCE_ACQ];
+  assign take_error = grant_q[SOURCE_ERROR];
 
   assign full = count_q == COUNT_W'(FIFO_RECORDS);
   assign store = accept && !full;
@@ -233,7 +225,7 @@ module lmk_rec_intake
   end
 
   always_comb begin
-    unique case (source_pick)
+    unique case (pick_q)
       SOURCE_W'(SOURCE_DUMP):  record = dump_record;
       SOURCE_W'(SOURCE_TBASE): record = tbase_rec_i;
       SOURCE_W'(SOURCE_SYNC):  record = sync_rec_i;
@@ -251,18 +243,25 @@ module lmk_rec_intake
     if (!rst_ni) begin
       source_turn_q <= SOURCE_W'(SOURCE_DUMP + 1);
       dump_turn_q <= 1'b1;
+      grant_q <= '0;
+      pick_q <= '0;
       sequence_q <= '0;
       row0_q <= 1'b0;
       row1_q <= 1'b0;
       count_q <= '0;
       write_row_q <= '0;
     end else begin
-      if (accept) begin
+      grant_q <= '0;
+      if (decide) begin
+        grant_q[source_pick] <= 1'b1;
+        pick_q <= source_pick;
         dump_turn_q <= int'(source_pick) != SOURCE_DUMP;
         if (int'(source_pick) != SOURCE_DUMP) begin
           source_turn_q <= (int'(source_pick) == NUM_SOURCE - 1) ? SOURCE_W'(SOURCE_DUMP + 1) :
               source_pick + 1'b1;
         end
+      end
+      if (accept) begin
         sequence_q <= sequence_q + 1'b1;
       end
       row0_q  <= store;
@@ -322,7 +321,10 @@ module lmk_rec_intake
   `LMK_ASSERT(a_error_no_saturation, (error_i & saturated) == '0, clk_i, rst_ni)
   `LMK_ASSERT(a_turn_range, (int'(source_turn_q) < NUM_SOURCE) && (int'(source_turn_q) != SOURCE_DUMP),
               clk_i, rst_ni)
-  `LMK_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_onehot, $onehot0(grant_q), clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_offered, (grant_q & ~request) == '0, clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_source, !accept || grant_q[pick_q], clk_i, rst_ni)
+  `LMK_ASSERT(a_grant_after_row, !(accept && row0_q), clk_i, rst_ni)
   `LMK_ASSERT(a_image_layout, IMAGE_W == $bits(image_t), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_dump_handshake, dump_i.valid, dump_ready_o, dump_i, clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_tbase_handshake, tbase_valid_i, tbase_ready_o, tbase_rec_i, clk_i, rst_ni)

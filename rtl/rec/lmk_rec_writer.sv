@@ -91,6 +91,8 @@ module lmk_rec_writer
   logic               b_done;
   logic               b_okay;
   logic               publish;
+  logic [  OUT_W-1:0] outstanding_next;
+  logic               idle_q;
 
   assign issue_next = (issue_index_q + 1'b1 == cfg_i.size) ? '0 : issue_index_q + 1'b1;
   assign write_next = (write_index_q + 1'b1 == cfg_i.size) ? '0 : write_index_q + 1'b1;
@@ -109,6 +111,15 @@ module lmk_rec_writer
   assign b_okay = m_axi_bresp_i == RESP_OKAY;
   assign publish = b_done && b_okay && !stopped_q && !restart_q && !cfg_i.restart;
   assign restart_done = restart_q && (outstanding_q == '0);
+  assign outstanding_next = outstanding_q + OUT_W'(issue) - OUT_W'(b_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= outstanding_next == '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +134,7 @@ module lmk_rec_writer
       awaddr_q <= '0;
     end else begin
       unissued_q <= unissued_q + COUNT_W'(commit_i) - COUNT_W'(issue);
-      outstanding_q <= outstanding_q + OUT_W'(issue) - OUT_W'(b_done);
+      outstanding_q <= outstanding_next;
       data_due_q <= data_due_q + OUT_W'(issue) - OUT_W'(w_last_done);
 
       if (issue) begin
@@ -167,9 +178,18 @@ module lmk_rec_writer
   logic                   row_pop;
   logic [     BEAT_W-1:0] beat_q;
 
+  // beat_q follows the W channel, stage_beat_q counts the words taken into the W register, and
+  // stage_due_q the bursts whose words are not all taken.
+  logic [     BEAT_W-1:0] stage_beat_q;
+  logic [      OUT_W-1:0] stage_due_q;
+  logic                   stage_ready;
+  logic                   beat_valid;
+  logic                   beat_take;
+  logic                   stage_last;
+
   // Keep at most two rows buffered or in flight. The second row covers the read latency.
   assign row_read = (unread_rows_q != '0) && ((2'(read_inflight_q) + buffer_count_q) < 2'd2);
-  assign row_pop  = w_done && (beat_q[ROW_BEAT_W-1:0] == ROW_BEAT_W'(BEATS_PER_ROW - 1));
+  assign row_pop  = beat_take && (stage_beat_q[ROW_BEAT_W-1:0] == ROW_BEAT_W'(BEATS_PER_ROW - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -180,6 +200,8 @@ module lmk_rec_writer
       buffer_head_q <= 1'b0;
       buffer_tail_q <= 1'b0;
       beat_q <= '0;
+      stage_beat_q <= '0;
+      stage_due_q <= '0;
     end else begin
       unread_rows_q   <= unread_rows_q + (commit_i ? ROW_COUNT_W'(2) : '0) - ROW_COUNT_W'(row_read);
       read_inflight_q <= row_read;
@@ -196,6 +218,10 @@ module lmk_rec_writer
       if (w_done) begin
         beat_q <= beat_q + 1'b1;
       end
+      if (beat_take) begin
+        stage_beat_q <= stage_beat_q + 1'b1;
+      end
+      stage_due_q <= stage_due_q + OUT_W'(issue) - OUT_W'(beat_take && stage_last);
     end
   end
 
@@ -210,9 +236,38 @@ module lmk_rec_writer
   assign ram_raddr_o = read_row_q;
 
   // WRITE DATA
-  assign m_axi_wvalid_o = (data_due_q != '0) && (buffer_count_q != '0);
-  assign m_axi_wdata_o = row_buffer_q[buffer_head_q][64*beat_q[ROW_BEAT_W-1:0]+:64];
-  assign m_axi_wlast_o = beat_q == BEAT_W'(REC_BEATS - 1);
+  // The beats leave through a register, which takes the next beat whenever it is empty or its
+  // beat is accepted, so the W channel keeps one beat a cycle.
+  logic        wvalid_q;
+  logic [63:0] wdata_q;
+  logic        wlast_q;
+
+  assign stage_ready = !wvalid_q || m_axi_wready_i;
+  assign beat_valid  = (stage_due_q != '0) && (buffer_count_q != '0);
+  assign beat_take   = beat_valid && stage_ready;
+  assign stage_last  = stage_beat_q == BEAT_W'(REC_BEATS - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wvalid_q <= 1'b0;
+      wlast_q  <= 1'b0;
+    end else if (beat_take) begin
+      wvalid_q <= 1'b1;
+      wlast_q  <= stage_last;
+    end else if (m_axi_wready_i) begin
+      wvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      wdata_q <= row_buffer_q[buffer_head_q][64*stage_beat_q[ROW_BEAT_W-1:0]+:64];
+    end
+  end
+
+  assign m_axi_wvalid_o = wvalid_q;
+  assign m_axi_wdata_o = wdata_q;
+  assign m_axi_wlast_o = wlast_q;
   assign m_axi_wstrb_o = '1;
   assign free_o = w_last_done;
 
@@ -269,6 +324,7 @@ module lmk_rec_writer
   logic        time_hit;
   logic        fire;
   logic        irq_q;
+  logic        pending_q;  // some record is not yet reported
 
   assign unreported_next = (unreported_q == 16'hFFFF) ? unreported_q : unreported_q + 16'(publish);
   assign count_limit = (cfg_i.coal_count == '0) ? 16'd1 : cfg_i.coal_count;
@@ -282,8 +338,10 @@ module lmk_rec_writer
       unreported_q <= '0;
       age_q <= '0;
       irq_q <= 1'b0;
+      pending_q <= 1'b0;
     end else begin
       irq_q <= fire;
+      pending_q <= !fire && (unreported_next != '0);
       if (fire) begin
         unreported_q <= '0;
         age_q <= '0;
@@ -313,10 +371,10 @@ module lmk_rec_writer
   assign drop_o = b_done && !publish;
   assign drop_type_o = burst_type_q[b_tag_q];
   assign rec_irq_o = irq_q;
-  assign irq_pending_o = unreported_q != '0;
+  assign irq_pending_o = pending_q;
   assign wr_index_o = write_index_q;
   assign stopped_o = stopped_q;
-  assign idle_o = outstanding_q == '0;
+  assign idle_o = idle_q;
 
   // Response ID is always 0 and the data word above the type byte is not inspected
   logic unused_bits;
@@ -333,6 +391,13 @@ module lmk_rec_writer
   `LMK_ASSERT(a_data_due_bound, data_due_q <= outstanding_q, clk_i, rst_ni)
   `LMK_ASSERT(a_buffer_bound, (2'(read_inflight_q) + buffer_count_q) <= 2'd2, clk_i, rst_ni)
   `LMK_ASSERT(a_buffer_no_underflow, !(row_pop && (buffer_count_q == '0)), clk_i, rst_ni)
+  `LMK_ASSERT(a_stage_due_bound, stage_due_q <= data_due_q, clk_i, rst_ni)
+  `LMK_ASSERT(a_beat_in_step, m_axi_wvalid_o |-> (stage_beat_q == beat_q + 1'b1), clk_i, rst_ni)
+  `LMK_ASSERT(a_last_in_step,
+              m_axi_wvalid_o |-> (m_axi_wlast_o == (beat_q == BEAT_W'(REC_BEATS - 1))), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_idle_view, idle_o == (outstanding_q == '0), clk_i, rst_ni)
+  `LMK_ASSERT(a_pending_view, irq_pending_o == (unreported_q != '0), clk_i, rst_ni)
   `LMK_ASSERT(a_unissued_bound, unissued_q <= COUNT_W'(FIFO_RECORDS), clk_i, rst_ni)
   `LMK_ASSERT(a_aligned, awaddr_q[5:0] == 6'b0, clk_i, rst_ni)
   `LMK_ASSERT(a_index_in_order, (write_index_q == $past(write_index_q)
