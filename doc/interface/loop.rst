@@ -526,7 +526,7 @@ For a prompt of amplitude A with noise of variance sigma^2 in each component, PC
 Then PC / PD = A^2 / (2 sigma^2) = C/N0 T, which L takes in the log domain (10 log10 2 = 3083 / 1024).
 The noise is taken from the change rather than from the power less the correlation, because the signal's share of each power then cancels dump by dump, which an average over a few tens of dumps cannot do at high C/N0 T.
 Noise alone gives the signed correlation a mean of zero, so the mean reading stays far below every threshold, and at 25 dB-Hz and 1 ms (C/N0 T = 0.32) the estimate has no bias.
-Single readings of noise alone at 1 ms still reach 26 dB-Hz in about one dump of twenty, which the phase-lock detector covers, because a loss needs both flags.
+Single readings of noise alone at 1 ms still reach 26 dB-Hz in about one dump of twenty, which the phase-lock detector covers, because the slot counts as locked only while both flags hold.
 The signed correlation loses the pairs across a data or meander transition: with a fraction p of such pairs, PC falls to (1 - 2 p) A^2 and PD rises by 2 p A^2.
 Above C/N0 T = 2 the sign of a single pair is clear, so the sign is taken from the pair there, and it is always taken at 5 ms and more, where the integrations are bit-aligned and up to half of the pairs cross a transition.
 Noise alone then gives PC = sigma^2 and PD = sigma^2, which reads 1 / T (23 dB-Hz at 5 ms, 17 dB-Hz at 20 ms).
