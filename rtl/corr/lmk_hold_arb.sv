@@ -25,6 +25,7 @@ module lmk_hold_arb
   logic                   room_next;  // the output queue takes an item in the next cycle
   logic  [NUM_ENGINE-1:0] grant_q;  // engine whose ready is high, one-hot
   logic  [  ENGINE_W-1:0] taken;
+  item_t                  taken_item;
   logic  [  ENGINE_W-1:0] pointer_d;
   logic  [  ENGINE_W-1:0] start;  // first engine of the search
   logic  [NUM_ENGINE-1:0] waiting;
@@ -71,9 +72,11 @@ module lmk_hold_arb
     grant = '0;
     grant[winner] = found && room_next;
     taken = '0;
+    taken_item = '0;
     for (int e = 0; e < NUM_ENGINE; e++) begin
       if (grant_q[e]) begin
         taken = ENGINE_W'(e);
+        taken_item = item_i[e];
       end
     end
   end
@@ -94,12 +97,12 @@ module lmk_hold_arb
       if (!out_q.valid || pop) begin
         if (spare_q.valid) begin
           out_q <= spare_q;
-          spare_q <= take ? item_i[taken] : '0;
+          spare_q <= take ? taken_item : '0;
         end else begin
-          out_q <= take ? item_i[taken] : '0;
+          out_q <= take ? taken_item : '0;
         end
       end else if (take) begin
-        spare_q <= item_i[taken];
+        spare_q <= taken_item;
       end
     end
   end
