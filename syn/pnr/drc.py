@@ -58,6 +58,8 @@ def main():
             print(f"drc: missing {path}", file=sys.stderr)
             return 1
     args.run_dir.mkdir(parents=True, exist_ok=True)
+    for stale in args.run_dir.glob("*.lyrdb"):
+        stale.unlink()
     labeled = args.run_dir / "labeled.gds"
     top = copy_pins(args.gds, labeled)
 
