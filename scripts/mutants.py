@@ -526,20 +526,26 @@ def apply_row(row, destination):
     return True
 
 
-def keep_first_seed(folder, test):
-    """Cut the copy's test list down to the first listed seed of the test, with its time limit."""
+def keep_one_seed(folder, test, seed):
+    """Cut the copy's test list down to one listed seed of the test, with its time limit. Without a
+    seed the first listed one runs."""
     path = os.path.join(folder, TEST_LIST)
     if not os.path.exists(path):
         return
     with open(path) as handle:
-        entries = [line for line in handle if line.split("#", 1)[0].split()[:1] == [test]]
+        entries = [line for line in handle if line.split("#", 1)[0].split()[:1] == [test]
+                   and (seed is None or line.split("#", 1)[0].split()[1:2] == [seed])]
+    if seed is not None and not entries:
+        sys.exit(f"seed {seed} of {test} is not in the test list")
     with open(path, "w") as handle:
         handle.writelines(entries[:1])
 
 
-def run_test(folder, test, timeout):
-    """Outcome of one make test in a copy: passed, failed, build-error or timeout."""
-    keep_first_seed(folder, test)
+def run_test(folder, entry, timeout):
+    """Outcome of one make test in a copy: passed, failed, build-error or timeout. The entry is a
+    test name, or a name and one of its listed seeds as name:seed."""
+    test, _, seed = entry.partition(":")
+    keep_one_seed(folder, test, seed or None)
     log_path = os.path.join(folder, "mutant.log")
     start = time.time()
     with open(log_path, "w") as log:
