@@ -533,7 +533,8 @@ Noise alone then gives PC = sigma^2 and PD = sigma^2, which reads 1 / T (23 dB-H
 The estimate does not depend on the phase error itself, only on its change from one dump to the next, which is small for a loop's error.
 A change of delta rad rms from dump to dump moves about delta^2 A^2 / 2 from PC into PD and caps C/N0 T near 2 / delta^2, so an independent phase error of 0.2 rad rms in every dump would cap the reading 17 dB above 1 / T.
 
-The estimate follows the truth within 2 dB from 25 to 50 dB-Hz at 1, 5, 10 and 20 ms (mean of the readings from the 41st dump on).
+The estimate follows the truth within 2 dB from 25 to 50 dB-Hz at 1, 5, 10 and 20 ms (mean of the readings from the 41st dump on) while the phase changes slowly from dump to dump.
+In the closed loop it meets this from 35 dB-Hz at every length, but not below: at 25 and 30 dB-Hz the loop's own phase noise between dumps takes the correlation down, and the C/N0 campaign of ``make loop-targets`` reads up to 8.2 dB low (GPS, 20 ms, 25 dB-Hz).
 The noise test of ``make test-one TEST=unit_loop`` feeds 400 dumps of known C/N0, with a phase error of 0.2 rad rms that varies as a sine over 200 dumps, at 1, 5, 10 and 20 ms and 25, 30, 35, 40, 45 and 50 dB-Hz, and requires that mean to lie within 2 dB of the truth.
 It also feeds noise alone at each length and requires the mean reading to lie at least 2 dB below 26 dB-Hz.
 
