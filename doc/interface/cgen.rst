@@ -68,6 +68,7 @@ The arbiter is round-robin.
 A pointer starts at port 0 after reset.
 In each cycle the lowest candidate port at or above the pointer is chosen, or the lowest candidate port if none is at or above it, and the pointer moves to the port after the chosen one (port 12 wraps to 0).
 A requester that holds its request is therefore granted within 14 cycles, that is at most 13 cycles after the cycle in which its request is raised.
+The grant bound and the latency of g + 5 are proved for every depth by the formal flow.
 
 Implementation
 --------------

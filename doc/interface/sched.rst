@@ -139,6 +139,7 @@ The load of the next slot uses fixed cycles, and the other clients take the free
 A shared access (read, corrected write-back or host merge) takes three consecutive port cycles and nothing else reaches the bank in between, so it is atomic.
 It starts no earlier than cycle 11 and no later than cycle 63, so it always ends before the next load read on cycle 2.
 It also waits while a load write-back or a store drain is pending.
+A shared access ends within 48 cycles of the cycle in which its request reaches the bank, as long as every engine stores only a slot it holds and only after its previous store has drained.
 A shared access may start in the cycle a store arrives, and that store's drain follows the access.
 The host and the scrubber have one shared access between them, and its owner keeps it until it ends.
 Only the owner sees the end of its access: a request waiting behind the other agent's access is not answered by it, and reaches the bank after it.
@@ -215,7 +216,7 @@ The port takes one request at a time.
 slot_req_ready_o leaves a flop, and so do the commit readies.
 The sequencer grants one requester at a time: in a cycle in which it is free, will stay free and init_done_o is high, it grants the first waiting requester in the turn (see "Hardware commits"), and that requester's ready is high in the next cycle.
 Because the valid is held until ready, the request is taken in that cycle, so a request that meets a free port is taken in the cycle after its valid rises.
-The response is a one-cycle pulse at least four cycles later.
+The response is a one-cycle pulse at least four and at most 788 cycles later.
 Its latency varies with the bank schedule, and it carries error for a refused or invalid request.
 A slot number of 48 or more answers error with no effect.
 
@@ -267,6 +268,7 @@ Every commit taken is answered by one response pulse on its own port, with refus
 An accepted commit toggles the request number on the edge that raises the response, so the copy at the end of round cycle 189 includes it when its response is high on cycle 189 or earlier.
 A refused commit writes nothing, sets the slot's refused flag on the edge that raises the response (unless the slot number is 48 or more) and raises commit_refused_o in the same cycle as the response.
 The response of an accepted commit comes at least four cycles after it is taken, and a refused one exactly four cycles after.
+Every commit, from a hardware port or the host slot port, is answered within 200 cycles of the cycle in which it is taken.
 
 Clone
 -----
@@ -336,13 +338,14 @@ Properties
 The following properties are written as concurrent assertions for simulation and, where marked, in the one-expression form for the formal flow.
 
 * A load for slot s leaves only on cycle 12 of the phase before the slot's phase, from the slot's own engine (formal).
-* A slot is loaded at most once per round, and every slot that is loadable on cycle 2 of the phase before its own is loaded on cycle 12.
+* A slot is loaded at most once per round, and every slot that is loadable on cycle 2 of the phase before its own is loaded on cycle 12 (formal).
 * A store names a slot of its own engine (formal) and one that the engine holds.
 * No shared access overlaps a load read, and nothing else reaches the bank during a shared access (formal).
 * The end of a shared access reaches only the agent that owns it.
 * No correction write-back by a read or scrub reaches a state word of a held slot (formal).
 * Initialization writes one address per cycle and ends after 32 cycles.
 * A fault report is pending only on a faulted slot (formal), and an applied or late event only arrives for a pending channel.
+* Every commit taken is answered within 200 cycles, and every shared access ends within 48 cycles of reaching its bank (formal).
 * Commits reach the lifecycle only for an armed or running slot and a free channel, host commits only for a host-owned channel and hardware commits only for a hardware-owned channel of the current generation.
 * Each port's valid is held until its ready, and every commit taken is answered once on its own port.
 * A clone arms its target only from rest, and a clone event comes only with a done clone.
