@@ -88,7 +88,7 @@ def verilate(name, filelists, top, defines=(), coverage=False):
     for flist in filelists:
         cmd += ["-f", flist]
     log = os.path.join(mdir, "build.log")
-    code, _ = run(cmd, log, 1800)
+    code, _ = run(cmd, log, 3600)
     return code == 0, os.path.join(mdir, "sim"), log
 
 
