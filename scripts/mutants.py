@@ -454,6 +454,28 @@ def closest_by_context(row, places):
     return [(path, number) for score, path, number in scored if score == best and best > 0]
 
 
+def not_seen_before(row, places):
+    """Drop the places of a file that already held the text elsewhere when the row's place was
+    last written, as many times as it holds it now, because those lines are other lines."""
+    key = f"{row['id']},{row['file']},{row['line']},"
+    found = subprocess.run(["git", "-C", ROOT, "log", "--format=%H", "-S", key, "--", TABLE],
+                           capture_output=True, text=True)
+    commits = found.stdout.split()
+    if not commits:
+        return places
+    kept = []
+    for path in sorted({path for path, _ in places}):
+        shown = subprocess.run(["git", "-C", ROOT, "show", f"{commits[-1]}:{path}"],
+                               capture_output=True, text=True)
+        before = shown.stdout.split("\n") if shown.returncode == 0 else []
+        others = sum(1 for number, line in enumerate(before, 1) if line.strip() == row["old"]
+                     and not (path == row["file"] and number == int(row["line"])))
+        here = [place for place in places if place[0] == path]
+        if len(here) > others:
+            kept += here
+    return kept
+
+
 def relocate(args):
     """Follow lines that moved. A line found once in its unit gets its new place, and a row whose
     line is gone leaves the table."""
@@ -473,6 +495,7 @@ def relocate(args):
             text = open(os.path.join(folder, name)).read().split("\n")
             places += [(os.path.join("rtl", row["unit"], name), number + 1)
                        for number, line in enumerate(text) if line.strip() == row["old"]]
+        places = not_seen_before(row, places)
         if len(places) > 1:
             places = closest_by_context(row, places)
         if len(places) > 1:
