@@ -96,7 +96,10 @@ module lmk_rec_writer
 
   assign issue_next = (issue_index_q + 1'b1 == cfg_i.size) ? '0 : issue_index_q + 1'b1;
   assign write_next = (write_index_q + 1'b1 == cfg_i.size) ? '0 : write_index_q + 1'b1;
-  assign ring_space = issue_next != cfg_i.rd_index;
+  // The read index is compared with both candidates for the next issue index, so this compare
+  // runs beside the wrap compare instead of after it
+  assign ring_space = (issue_index_q + 1'b1 == cfg_i.size) ? (cfg_i.rd_index != '0)
+      : (issue_index_q + 1'b1 != cfg_i.rd_index);
 
   // One cycle gap between addresses keeps awready out of the issue decision.
   // The restart pulse itself already blocks issue and publish, as the restart rule takes effect
@@ -107,7 +110,8 @@ module lmk_rec_writer
   assign aw_done = m_axi_awvalid_o && m_axi_awready_i;
   assign w_done = m_axi_wvalid_o && m_axi_wready_i;
   assign w_last_done = w_done && m_axi_wlast_o;
-  assign b_done = m_axi_bvalid_i && m_axi_bready_o;
+  // BREADY is high in every cycle out of reset, so the reset stays out of this path
+  assign b_done = m_axi_bvalid_i;
   assign b_okay = m_axi_bresp_i == RESP_OKAY;
   assign publish = b_done && b_okay && !stopped_q && !restart_q && !cfg_i.restart;
   assign restart_done = restart_q && (outstanding_q == '0);
@@ -295,16 +299,6 @@ module lmk_rec_writer
   end
 
   // ADDRESS AND RESPONSE CHANNELS
-  logic bready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bready_q <= 1'b0;
-    end else begin
-      bready_q <= 1'b1;
-    end
-  end
-
   assign m_axi_awvalid_o = awvalid_q;
   assign m_axi_awid_o = '0;
   assign m_axi_awaddr_o = awaddr_q;
@@ -313,7 +307,10 @@ module lmk_rec_writer
   assign m_axi_awburst_o = BURST_INCR;
   assign m_axi_awcache_o = 4'b0011;
   assign m_axi_awprot_o = 3'b000;
-  assign m_axi_bready_o = bready_q;
+  // BREADY is the synchronized reset itself, which leaves the last flop of the reset synchronizer.
+  // A flop of this unit is held in reset on the edge that releases it, so it could only rise a
+  // cycle late.
+  assign m_axi_bready_o = rst_ni;
 
   // COALESCING
   logic [15:0] unreported_q;
@@ -407,7 +404,6 @@ module lmk_rec_writer
               || $past(restart_done), clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o, clk_i, rst_ni)
-  `LMK_ASSERT_KNOWN(a_bready_known, m_axi_bready_o, clk_i, rst_ni)
   `LMK_COVER(c_four_outstanding, outstanding_q == OUT_W'(MAX_OUTSTANDING), clk_i, rst_ni)
   `LMK_COVER(c_error_response, b_done && !b_okay, clk_i, rst_ni)
   `LMK_COVER(c_restart_busy, cfg_i.restart && (outstanding_q != '0), clk_i, rst_ni)
