@@ -696,6 +696,12 @@ module lmk_csr
               slot_rsp_i.valid && request_write_q |=> s_axil_bvalid_o && !$past(s_axil_bvalid_o),
               clk_i, rst_ni)
   `LMK_ASSERT(a_one_start, !(write_start && read_start), clk_i, rst_ni)
+  // A write executes on the cycle after its later channel handshake, in either order, unless a
+  // slot read still holds the engine
+  `LMK_ASSERT(a_write_after_handshakes,
+              (aw_take || w_take) && aw_full_d && w_full_d |=> write_start || !engine_free, clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_local_write_b, write_start && !slot_access |=> s_axil_bvalid_o, clk_i, rst_ni)
   `LMK_ASSERT(a_slot_range, in_slots |-> (slot < SLOT_W'(NUM_SLOT)), clk_i, rst_ni)
   `LMK_ASSERT(a_slot_req_range, slot_req_o.valid |-> (slot_req_o.slot < SLOT_W'(NUM_SLOT)), clk_i,
               rst_ni)
@@ -705,6 +711,8 @@ module lmk_csr
                     rst_ni)
   `LMK_ASSERT_KNOWN(a_valid_known, {s_axil_bvalid_o, s_axil_rvalid_o, slot_req_o.valid,
                                     slot_clear_o.valid}, clk_i, rst_ni)
+  `LMK_COVER(c_data_before_address, aw_take && w_full_q, clk_i, rst_ni)
+  `LMK_COVER(c_address_before_data, w_take && aw_full_q, clk_i, rst_ni)
   `LMK_COVER(c_read_write_same_cycle, aw_full_q && w_full_q && ar_full_q && engine_free, clk_i,
              rst_ni)
   `LMK_COVER(c_rsp_with_ready, state_q == ACCESS_REQUEST && slot_req_ready_i && slot_rsp_i.valid,
