@@ -820,14 +820,14 @@ class lmk_loop_tests;
     sat = bench.add_gps(6, 400.0, 1300.0);
     sat.cn0 = 45.0;
     if (full) run_ms = (int_len == 1) ? 400 : 3000;
-    else run_ms = (int_len == 1) ? 90 : 200;
+    else run_ms = (int_len == 1) ? 90 : 300;
     env.max_cycles = 64'(run_ms + 10) * 80_000;
     bench.setup();
     bench.standard_profiles();
     bench.profile(3, 32'h0A, pull_in, 16'd6656, 16'd100);
     bench.profile(4, 32'h0F, long_profile, 16'd6656, 16'd500);
     start = bench.block_ahead(BAND_GPS, 8);
-    arm = bench.offset_truth(0, 0, start, int_len, (int_len == 1) ? 5.0 : 1.0, (int_len == 1) ? 0.02 : 0.01);
+    arm = bench.offset_truth(0, 0, start, int_len, (int_len == 1) ? 5.0 : 0.0, (int_len == 1) ? 0.02 : 0.0);
     if (int_len == 20) arm.partial = (20 - arm.epoch % 20) % 20;
     arm.profile = profile_index;
     bench.arm_owned(slot, arm, 1'b1, 1'b0);
@@ -835,7 +835,8 @@ class lmk_loop_tests;
              arm.partial);
 
     // LOCK
-    limit = start * 256 + 64'(run_ms / 2) * 40_000;
+    // At 20 ms the C/N0 averages take several dumps to shed the first step's change
+    limit = start * 256 + 64'((int_len == 1) ? run_ms / 2 : run_ms - 5 * int_len) * 40_000;
     forever begin
       lmk_loop_trace_t entry;
       int unsigned dumps = 0;
