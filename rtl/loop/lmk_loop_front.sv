@@ -27,10 +27,9 @@ module lmk_loop_front
   logic signed [        2:0][NORM_W-1:0] norm_q_q;
 
   // PIECES
-  logic signed [        2:0][ ACC_W-1:0] first_i;
-  logic signed [        2:0][ ACC_W-1:0] first_q;
   logic signed [        2:0][ ACC_W-1:0] second_i;
-  logic signed [        2:0][ ACC_W-1:0] second_q;
+  logic signed [        2:0][ ACC_W-1:0] twice_i;
+  logic signed [        2:0][ ACC_W-1:0] twice_q;
   logic signed [        2:0][ ACC_W-1:0] total_i;
   logic signed [        2:0][ ACC_W-1:0] total_q;
   logic signed [        2:0][ ACC_W-1:0] partial_i;
@@ -42,34 +41,23 @@ module lmk_loop_front
   assign partial_i = {part_i.l_i, part_i.p_i, part_i.e_i};
   assign partial_q = {part_i.l_q, part_i.p_q, part_i.e_q};
 
+  // The sum of the two pieces is the total, and their difference is twice the partial less the
+  // total, so both are formed beside the sign test instead of after it.
   always_comb begin
     for (int tap = 0; tap < 3; tap++) begin
-      if (partial_valid_i) begin
-        first_i[tap]  = partial_i[tap];
-        first_q[tap]  = partial_q[tap];
-        second_i[tap] = total_i[tap] - partial_i[tap];
-        second_q[tap] = total_q[tap] - partial_q[tap];
-      end else begin
-        first_i[tap]  = total_i[tap];
-        first_q[tap]  = total_q[tap];
-        second_i[tap] = '0;
-        second_q[tap] = '0;
-      end
+      second_i[tap] = total_i[tap] - partial_i[tap];
+      twice_i[tap]  = (partial_i[tap] <<< 1) - total_i[tap];
+      twice_q[tap]  = (partial_q[tap] <<< 1) - total_q[tap];
     end
   end
 
   // SIGN AGREEMENT
-  assign agree = first_i[TAP_P][ACC_W-1] == second_i[TAP_P][ACC_W-1];
+  assign agree = !partial_valid_i || (partial_i[TAP_P][ACC_W-1] == second_i[TAP_P][ACC_W-1]);
 
   always_ff @(posedge clk_i) begin
     for (int tap = 0; tap < 3; tap++) begin
-      if (agree) begin
-        comb_i_q[tap] <= COMB_W'(first_i[tap] + second_i[tap]);
-        comb_q_q[tap] <= COMB_W'(first_q[tap] + second_q[tap]);
-      end else begin
-        comb_i_q[tap] <= COMB_W'(first_i[tap] - second_i[tap]);
-        comb_q_q[tap] <= COMB_W'(first_q[tap] - second_q[tap]);
-      end
+      comb_i_q[tap] <= COMB_W'(agree ? total_i[tap] : twice_i[tap]);
+      comb_q_q[tap] <= COMB_W'(agree ? total_q[tap] : twice_q[tap]);
     end
   end
 
