@@ -8,9 +8,13 @@ module tb_loop_mutants;
   localparam int unsigned SETTLE_CYCLES = 400;  // above LOOP_COMMIT_CYCLES and one dump
   localparam int unsigned STAGE_PRIME = 2;
   localparam int unsigned STAGE_TRACK = 3;
+  localparam int unsigned HAND_OFF_SLOT = 11;
+  localparam int unsigned UNLOCKED_SLOT = 12;
 
   int errors = 0;
   int unsigned commits_seen = 0;
+  logic [31:0] hand_off_rates[$];  // carrier rates committed for the hand-off slot
+  int unsigned lost_pulses = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -31,12 +35,14 @@ module tb_loop_mutants;
 
   function automatic void commit_taken(rate_commit_t c);
     commits_seen++;
+    if (c.slot == SLOT_W'(HAND_OFF_SLOT)) hand_off_rates.push_back(c.rate_a.carr_rate);
   endfunction
 
   always @(posedge clk) begin
     cycle_count++;
     answer_response();
     answer_accept();
+    if (rst_n && lock_lost) lost_pulses++;
   end
 
   // DRIVERS
@@ -95,6 +101,139 @@ module tb_loop_mutants;
     if (lock[31:16] != 16'd0) fail($sformatf("%s: loss timer %0d after the initializing dump", where, lock[31:16]));
   endtask
 
+  // FLL HAND-OFF ACROSS ANOTHER SLOT'S DUMP
+  // Profile 1 has no PLL gains and a first-order FLL, so the carrier rate moves only by the FLL
+  // term g1 = (f1 DF) >>> 16 and stands still once the pulled-in flag H is set. The prompt swings
+  // between (SWING_I, SWING_Q) and (SWING_I, -SWING_Q), which keeps phase lock and gives DF of
+  // twice the prompt angle. A LOSS_TIME of 1 ms lets a single unlocked reading set the lost flag,
+  // which would clear H.
+  localparam int SWING_I = 30000;  // the prompt of clean_dump()
+  localparam int SWING_Q = 8000;
+
+  function automatic dump_t swing_dump(input int epoch, input bit positive);
+    dump_t d;
+    d = clean_dump(HAND_OFF_SLOT, 1, epoch);
+    d.profile = PROFILE_W'(1);
+    d.total.p_q = positive ? SWING_Q : -SWING_Q;
+    return d;
+  endfunction
+
+  // Prompt angle, 2^-20 cycle
+  function automatic real swing_angle();
+    return $atan2(real'(SWING_Q), real'(SWING_I)) / (2.0 * 3.14159265358979) * 1048576.0;
+  endfunction
+
+  // Expected change of the committed rate when the FLL runs, with DF = a + 16 S2
+  function automatic real fll_rate_change(input bit positive, input int step_before);
+    real delta_f;
+    delta_f = (positive ? 2.0 : -2.0) * swing_angle() + 16.0 * real'(step_before);
+    return real'(cfg.profile[1].fll_k[0]) * delta_f / 4294967296.0;
+  endfunction
+
+  task automatic check_hand_off();
+    localparam int TRACK_BEFORE = 9;  // dumps of the slot before the other slot's dump
+    localparam int TRACK_AFTER = 4;
+    logic [31:0] lock;
+    int epoch;
+    int dumps;
+    int stage;  // 0 initializing, 1 PRIME, 2 TRACK
+    int weight;  // V
+    bit pulled;  // H
+    bit locked_before;
+    int step_last;  // S1
+    int step_before;  // S2
+    int pulled_dumps;
+    int fll_dumps;
+    int pulses_before;
+    real expected;
+    real seen;
+
+    hand_off_rates.delete();
+    pulses_before = lost_pulses;
+    epoch = 3000;
+    dumps = 0;
+    stage = 0;
+    weight = 0;
+    pulled = 1'b0;
+    locked_before = 1'b0;
+    step_last = 0;
+    step_before = 0;
+    pulled_dumps = 0;
+    fll_dumps = 0;
+
+    for (int k = 0; k < TRACK_BEFORE + 1 + TRACK_AFTER; k++) begin
+      bit positive;
+
+      // A dump of the other slot, initialized and not in power lock, goes between two of ours
+      if (k == TRACK_BEFORE) begin
+        dump_t other;
+        for (int m = 0; m < 2; m++) begin
+          other = clean_dump(UNLOCKED_SLOT, 1, epoch + m);
+          other.profile = PROFILE_W'(2);
+          send(other);
+          repeat (SETTLE_CYCLES) @(posedge clk);
+        end
+        read_word(UNLOCKED_SLOT, 0, lock);
+        if (lock[1] != 1'b0) fail("the other slot reads power lock, so its dump cannot test the hand-off");
+        continue;
+      end
+
+      positive = (dumps % 2) == 0;
+      send(swing_dump(epoch, positive));
+      epoch++;
+      repeat (SETTLE_CYCLES) @(posedge clk);
+
+      if (hand_off_rates.size() != dumps + 1) begin
+        fail($sformatf("hand-off dump %0d: %0d commits", dumps, hand_off_rates.size()));
+        return;
+      end
+
+      // Carrier rule of the dump, with H as the slot held it before the dump
+      if (stage == 2) begin
+        seen = real'($signed(hand_off_rates[dumps] - hand_off_rates[dumps-1]));
+        if (pulled) begin
+          pulled_dumps++;
+          if (hand_off_rates[dumps] != hand_off_rates[dumps-1]) begin
+            fail($sformatf("hand-off dump %0d: H is set, but the carrier rate moved by %0d", dumps,
+                           $signed(hand_off_rates[dumps] - hand_off_rates[dumps-1])));
+          end
+        end else begin
+          fll_dumps++;
+          expected = fll_rate_change(positive, step_before);
+          if ((seen - expected > 3.0) || (expected - seen > 3.0)) begin
+            fail($sformatf("hand-off dump %0d: H is clear, carrier rate moved by %0.0f, FLL term %0.1f",
+                           dumps, seen, expected));
+          end
+        end
+      end
+
+      // Every dump after the initializing one leaves the slot locked and not lost
+      read_word(HAND_OFF_SLOT, 0, lock);
+      if (stage > 0 && lock[2:0] != 3'b011) begin
+        fail($sformatf("hand-off dump %0d: lock flags %b", dumps, lock[2:0]));
+      end
+
+      // S1 and S2 after the dump. Only the initializing dump steps, by ep >>> 4.
+      step_before = (stage == 0) ? 0 : step_last;
+      step_last = (stage == 0) ? $floor(swing_angle() / 16.0) : 0;
+
+      // V and H after the dump
+      if (stage > 0) begin
+        if (stage == 2 && locked_before && weight == 4) pulled = 1'b1;
+        weight = (stage == 2) ? ((weight < 4) ? weight + 1 : 4) : 0;
+        locked_before = 1'b1;
+      end
+      stage = (stage < 2) ? stage + 1 : 2;
+      dumps++;
+    end
+
+    if (lost_pulses != pulses_before) fail($sformatf("%0d lock_lost pulses in the hand-off run", lost_pulses - pulses_before));
+    if (fll_dumps < 2) fail($sformatf("only %0d hand-off dumps ran the FLL", fll_dumps));
+    if (pulled_dumps != TRACK_AFTER + 2) fail($sformatf("%0d hand-off dumps held by H", pulled_dumps));
+    $display("hand-off: %0d dumps ran the FLL, %0d held the rate with H set, %0d of them after the other slot's dump",
+             fll_dumps, pulled_dumps, TRACK_AFTER);
+  endtask
+
   initial begin
     logic [31:0] lock;
     int epoch;
@@ -108,6 +247,12 @@ module tb_loop_mutants;
     cfg.profile[0].fll_k[0] = 32'd64949878;
     cfg.profile[0].dll_k = 32'd879609;
     cfg.profile[0].loss_time = 16'd100;
+    cfg.profile[1].pll_order = 2'd2;
+    cfg.profile[1].fll = 1'b1;
+    cfg.profile[1].fll_k[0] = 32'd64949878;
+    cfg.profile[1].loss_time = 16'd1;
+    cfg.profile[2] = cfg.profile[0];
+    cfg.profile[2].lock_threshold = 16'd6656;
 
     rst_n = 1'b0;
     dump = '0;
@@ -140,6 +285,9 @@ module tb_loop_mutants;
     check_initialized(3, "newer generation");
 
     if (commits_seen != 10) fail($sformatf("%0d commits for 10 dumps", commits_seen));
+
+    // A slot held by H keeps it across another slot's unlocked dump.
+    check_hand_off();
     if (errors == 0) $display("TEST PASSED: unit_loop_mutants");
     else $display("TEST FAILED: unit_loop_mutants with %0d errors", errors);
     $finish;
