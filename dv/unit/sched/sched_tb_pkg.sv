@@ -51,6 +51,7 @@ package sched_tb_pkg;
     ctx_rate_b_t       rate_b;
     ctx_mode_t         mode;
     bit                expect_refused;
+    bit                landed;  // a load showed one of its words before the response
     bit                done;
     commit_rsp_t       rsp;
     int                rsp_cycle;
@@ -63,6 +64,7 @@ package sched_tb_pkg;
     int        rsp_cycle;  // round cycle of the response
     int        rsp_round;
     bit        expect_error;
+    bit        landed;  // a load showed one of its words before the response
   endclass
 
   // SECDED REFERENCE
@@ -176,6 +178,7 @@ package sched_tb_pkg;
 
     int errors;
     int checks;
+    int landed_words;  // commit words shown by a load before the commit's response
 
     function new(virtual sched_if vif, int seed);
       this.vif = vif;
@@ -340,6 +343,7 @@ package sched_tb_pkg;
         expect_eq($sformatf("load[%0d].valid", e), l.valid, load_decision[e]);
         if (!l.valid || !load_decision[e]) continue;
         loads_seen[s]++;
+        for (int w = 0; w < CTX_WORDS; w++) commit_landed(s, w, l.ctx[w*64+:64]);
         dbl = 0;
         for (int w = 0; w < CTX_WORDS; w++) begin
           if (has_double(s, w)) dbl = 1;
@@ -363,6 +367,52 @@ package sched_tb_pkg;
         if (inject_held_double && state[s] == SLOT_RUNNING && mode[s] == ENGINE_NORMAL) begin
           held_plant.push_back(s);
         end
+      end
+    endfunction
+
+    // COMMITS IN FLIGHT
+    // A taken commit writes its words before its response, and the two words of a rate commit
+    // can fall on either side of a load read. A load that shows the new value of such a word
+    // takes it as written, and the commit must then end accepted.
+    function void commit_landed(int s, int w, bit [63:0] got);
+      bit [63:0] value;
+      bit hit = 0;
+      if (host_cur != null && host_accepted && host_cur.req.slot == s) begin
+        if (host_cur.req.op == SLOT_OP_COMMIT_RATE && w == CTX_RATE_A) begin
+          hit   = 1;
+          value = 64'(host_cur.req.rate_a);
+        end else if (host_cur.req.op == SLOT_OP_COMMIT_RATE && w == CTX_RATE_B) begin
+          hit   = 1;
+          value = 64'(host_cur.req.rate_b);
+        end else if (host_cur.req.op == SLOT_OP_COMMIT_MODE && w == CTX_MODE) begin
+          hit   = 1;
+          value = 64'(host_cur.req.mode);
+        end
+        if (hit && got == value && got != mem[s][w]) host_cur.landed = 1;
+        else hit = 0;
+      end
+      if (!hit && rate_cur != null && rate_accepted && rate_cur.slot == s) begin
+        if (w == CTX_RATE_A) begin
+          hit   = 1;
+          value = 64'(rate_cur.rate_a);
+        end else if (w == CTX_RATE_B) begin
+          hit   = 1;
+          value = 64'(rate_cur.rate_b);
+        end
+        if (hit && got == value && got != mem[s][w]) rate_cur.landed = 1;
+        else hit = 0;
+      end
+      if (!hit && mode_cur != null && mode_accepted && mode_cur.slot == s && w == CTX_MODE) begin
+        value = 64'(mode_cur.mode);
+        if (got == value && got != mem[s][w]) begin
+          hit = 1;
+          mode_cur.landed = 1;
+        end
+      end
+      if (hit) begin
+        landed_words++;
+        mem[s][w]  = value;
+        flip[s][w] = '0;
       end
     endfunction
 
@@ -597,6 +647,9 @@ package sched_tb_pkg;
         endcase
         if (refuse) flags[s][2] = 1;
       end
+      if (op.landed && (err || refuse)) begin
+        fail($sformatf("refused commit op %0d slot %0d wrote a word that a load showed", r.op, s));
+      end
       expect_eq($sformatf("rsp.error op %0d slot %0d", r.op, s), op.rsp.error, err || refuse);
       if (op.expect_error != (err || refuse)) begin
         fail($sformatf(
@@ -688,6 +741,13 @@ package sched_tb_pkg;
       end else begin
         refuse = op.generation != generation[s] || !engaged(s) || req_rate[s] != mir_rate[s] ||
             !hw_rate[s];
+      end
+      if (refuse && op.landed) begin
+        fail($sformatf(
+             "refused %s commit slot %0d wrote a word that a load showed",
+             op.mode_channel ? "mode" : "rate",
+             s
+             ));
       end
       if (refuse) begin
         hw_refused_expect++;
@@ -1965,6 +2025,7 @@ package sched_tb_pkg;
       test_clone();
       expect_eq("slot_stop pulses total", stop_pulses, stop_expect);
       expect_eq("refused commit pulses total", hw_refused_pulses, hw_refused_expect);
+      $display("commit words shown by a load before their response: %0d", landed_words);
       $display("sched unit test: %0d checks, %0d errors", checks, errors);
       if (errors != 0) $error("sched unit test FAILED");
       else $display("sched unit test PASSED");
