@@ -247,6 +247,7 @@ DISABLE
 COMMIT_RATE, COMMIT_MODE
   Refused (error and refused flag) if the slot is neither armed nor running, if the channel is pending, or if the channel's owner flop (rate_hw or mode_hw, taken at arm) is set.
   Otherwise RATE_A and RATE_B (or MODE) are written from the staging fields of the request, and the request number toggles with the response.
+  The words are written one port cycle each, so a load that reads them between the first write and the response can carry the words written so far. The engine still applies nothing of the commit, because the load carries the request number copied before it toggles.
 
 Hardware commits
 ----------------
