@@ -14,9 +14,11 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 COVERAGE = os.path.join(BUILD, "coverage")
 TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_", "target_")
+# The model's default -Os keeps the compiler on the top's largest generated file for over half an
+# hour with coverage on, where -O1 builds the whole top in about three minutes.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-j", "0", "--x-assign", "unique", "--x-initial", "unique",
+    "-j", "0", "--x-assign", "unique", "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 UNIT_BENCHES = {
     "unit_corr": ("dv/unit/corr/corr.f", "tb"),
@@ -31,6 +33,8 @@ UNIT_BENCHES = {
     "unit_acq_design": ("dv/unit/acq_design/acq_design.f", "tb_acq_design"),
     "unit_acq_budget": ("dv/unit/acq_design/acq_budget.f", "tb_acq_design"),
     "unit_acq_wrap": ("dv/unit/acq_design/acq_wrap.f", "tb_acq_design"),
+    "unit_loop_mutants": ("dv/unit/loop_mutants/loop_mutants.f", "tb_loop_mutants"),
+    "unit_rec_mutants": ("dv/unit/rec_mutants/rec_mutants.f", "tb_rec_mutants"),
 }
 FAIL_PATTERNS = re.compile(r"(%Error|%Fatal|Assertion failed|assertion .* failed|\bFATAL\b)", re.IGNORECASE)
 
