@@ -10,13 +10,17 @@ module lmk_snap_probe
 );
 
   logic                   pending_q;
+  logic                   pending2_q;
   logic [SNAP_ADDR_W-1:0] addr_q;
+  logic [SNAP_ADDR_W-1:0] addr2_q;
 
-  // The word comes one cycle after its request
+  // The word comes two cycles after its request
   always @(posedge clk_i) begin
-    if (pending_q) lmk_env_pkg::lmk_snap_reads::note(int'(addr_q), rd_data_o);
+    if (pending2_q) lmk_env_pkg::lmk_snap_reads::note(int'(addr2_q), rd_data_o);
     pending_q <= rst_ni && rd_req_i;
     addr_q <= rd_addr_i;
+    pending2_q <= rst_ni && pending_q;
+    addr2_q <= addr_q;
   end
 
 endmodule
