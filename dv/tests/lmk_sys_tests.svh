@@ -892,7 +892,8 @@ class lmk_sys_tests;
       lmk_check(early == 0, "write response to data without an address after the reset");
       env.axil_vif.awvalid <= 1'b1;
       env.axil_vif.awaddr <= R_RATE_STEPS;
-      do @(negedge env.tb.clk); while (env.axil_vif.awready !== 1'b1);
+      // AWVALID rises on this falling edge, and a ready slave takes it on the next rising one
+      while (env.axil_vif.awready !== 1'b1) @(negedge env.tb.clk);
       @(posedge env.tb.clk);
       env.axil_vif.awvalid <= 1'b0;
       aw_cycle = env.cycle();
