@@ -115,4 +115,8 @@ module tb_top;
     $finish;
   end
 
+  // PROVED PROPERTIES
+  // The checkers of the formal proofs run as concurrent assertions in every top-level test.
+  lmk_formal_bind u_formal_bind ();
+
 endmodule
