@@ -27,7 +27,7 @@ elab:
 	$(ELAB_RUN) -f $(TOP_F)
 
 coverage:
-	$(PYTHON) scripts/coverage.py --sim-run "$(SIM_RUN)"
+	$(PYTHON) scripts/coverage.py --sim-run "$(SIM_RUN)" --sim-random-start "$(call SIM_RANDOM_START,SEED)"
 
 formal:
 	bash scripts/formal.sh
