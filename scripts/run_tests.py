@@ -14,7 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 COVERAGE = os.path.join(BUILD, "coverage")
 TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_", "target_")
-# The model's default -Os keeps the compiler on the top's largest generated file for over half an
+# Verilator's default -Os keeps the compiler on the top's largest generated file for over half an
 # hour with coverage on, where -O1 builds the whole top in about three minutes.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
