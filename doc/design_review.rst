@@ -4,6 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it.
 A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 to R3-3 were found by the tests and kept here because they changed the design.
 The specifications of the loops, bit synchronization, snapshot, search and clone were reviewed in the same way before their tests ran, which added R4-1 to R4-11.
+The cases R5-1 to R5-8 were found by the closed-loop campaigns, the top-level tests and the proofs after every unit ran at the top level, and were kept here because they changed the design or its specification.
 Each row gives the failing case, its severity, the fix and the test or run that covers it.
 Test names are those of the test list and can be run alone with ``make test-one TEST=<name>``.
 
@@ -166,3 +167,43 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - low
      - The symbol record queue holds 64 records in a RAM, more than the worst burst, and an assertion checks that a record never finds it full.
      - unit_bsync (a held-off intake with up to 17 records waiting)
+   * - R5-1
+     - On the 1 ms pull-in profile the second-order FLL's rate integrator built up during pull-in and decayed by only 0.9953 a millisecond, so after 300 ms the carrier was still 4 to 6 Hz off and phase lock never came.
+     - high
+     - The FLL is one order below the PLL. At 1 ms it reads a four-quadrant angle while two readings in a row pass an eighth of a cycle, and a pulled-in flag hands the carrier to the PLL after two locked dumps. The loop section states the pull-in range and time.
+     - the pull-in campaign of make loop-targets, sim_loop_pull_in, loop_pull_in_short
+   * - R5-2
+     - At 1 ms the C/N0 estimate read about 31 dB-Hz on noise alone, above the power-lock threshold, so power lock could not report a loss.
+     - medium
+     - C/N0 comes from the lag-one correlation of the prompt against half the power of its change between dumps, averaged over 32 dumps in the log domain.
+     - the C/N0 campaign of make loop-targets, loop_signal_loss_1ms
+   * - R5-3
+     - The FLL's range test compared negative readings as unsigned, so it took the four-quadrant angle for readings below the bound and every later record of the slot differed from the model.
+     - high
+     - The readings are compared as signed values.
+     - loop_signal_loss_1ms, loop_pull_in_short
+   * - R5-4
+     - The dump that declared a GPS bit edge was not cut into symbols, so the first symbol record after the switch to 20 ms started one symbol late.
+     - medium
+     - The declaring dump is cut into symbols with the residue it has just formed, so no symbol is lost at the switch.
+     - sim_loop_gps_bitsync_short, unit_bsync
+   * - R5-5
+     - With every unit output driven from a flop, the record writer's BREADY rose one cycle after reset, and the first-access test's own write waited on an address it had already handed over.
+     - medium
+     - BREADY is the last stage of the reset synchronizer. The test looks for AWREADY on the edge that raises AWVALID.
+     - sys_init_first_access, sim_sys_init_first_access
+   * - R5-6
+     - A load read between the two word writes of a rate commit carries the new first word and the old second one.
+     - low
+     - None in the design, because the load carries the request number copied before the commit toggles it, so the engine applies nothing. The scheduler section states it and the scheduler bench accepts either word until the response.
+     - unit_sched (seed 1 in the simulator)
+   * - R5-7
+     - The record writer's check that consecutive bursts step the sequence number by less than 2^31 fails once 2^31 records are dropped while one waits in the FIFO.
+     - low
+     - The proof of the record unit uses a ledger of stored and unsent sequence numbers instead, proved for every depth.
+     - make formal (lmk_rec)
+   * - R5-8
+     - A reset in mid-traffic could leave a burst, a half-accepted register write, a capture, a search, queued loop work or a clone behind it.
+     - medium
+     - No port accepts or issues a transfer in reset, every unit returns to its reset state, and the first access after reset is served.
+     - sys_init_first_access (bursts outstanding, address taken without data), sys_reset_snap, sys_reset_search, sys_reset_loop, sys_reset_clone, sim_sys_random_start
