@@ -20,7 +20,7 @@ Input sample 0 is the first master strobe in that cycle or a later one (see the 
 While the block is in reset:
 
 * no AXI port accepts or issues a transfer (every ready and valid output is low),
-* ``fe_gain_o`` shows the manual gain reset value, and ``irq_o`` and ``pps_o`` are low.
+* ``fe_gain_o`` is 0, as the front end section gives for the gain after reset, and ``irq_o`` and ``pps_o`` are low.
 
 After reset the scheduler writes a valid all-zero codeword into every context word (32 cycles), and the register slave holds its ready outputs low until that is done.
 Every slot is then idle, every register holds its reset value and software must configure the block again.
