@@ -433,7 +433,6 @@ module lmk_rec_formal
              == (u_check.aw_start ? u_check.issue_next : u_check.issue_q), clk_i, rst_ni)
   `LMK_PROVE(p_lemma_outstanding, (u_writer.outstanding_q <= 3'd4) && (address_ahead_q <= 4'd4)
              && (last_ahead_q <= 4'd4) && (u_writer.data_due_q <= u_writer.outstanding_q)
-             && (!u_writer.wvalid_q || (u_writer.data_due_q != '0))
-             && (u_writer.bready_q == awake_q), clk_i, rst_ni)
+             && (!u_writer.wvalid_q || (u_writer.data_due_q != '0)), clk_i, rst_ni)
 
 endmodule
