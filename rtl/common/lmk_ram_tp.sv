@@ -93,15 +93,11 @@ module lmk_ram_tp #(
 
     always_ff @(posedge clk_i) begin
       // Addresses past the depth of an array that is not a power of two are never used.
-      if (we_i) begin
-        if (32'(waddr_i) < DEPTH) begin
-          mem_q[waddr_i] <= wdata_i;
-        end
+      if (we_i && (32'(waddr_i) < DEPTH)) begin
+        mem_q[waddr_i] <= wdata_i;
       end
-      if (re_i) begin
-        if (32'(raddr_i) < DEPTH) begin
-          rdata_q <= mem_q[raddr_i];
-        end
+      if (re_i && (32'(raddr_i) < DEPTH)) begin
+        rdata_q <= mem_q[raddr_i];
       end
     end
 
