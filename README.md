@@ -23,7 +23,7 @@ The specification is the Limerick-GNSS interface specification in `doc/`, and th
 - Carrier and code NCOs with 32-bit fractions, an unwrapped code phase, Early, Prompt and Late taps spaced 1/8 to 1 chip, 1 to 20 ms integration with a partial at a programmed epoch, and the GLONASS meander wipe.
 - Code windows for GPS PRN 1 to 37 and the GLONASS code from any chip, by constant GF(2) jumps.
 - Two shadow channels per slot (rate and mode) applied on the sample of their target epoch, each owned by the host or by hardware.
-- Hardware loops: split-bit discriminators on one shared CORDIC and one multiplier, a second-order FLL assisting a third-order PLL designed in the discrete domain, a carrier-aided DLL, eight profiles, lock detectors and a C/N0 estimator, 73 cycles per dump.
+- Hardware loops: split-bit discriminators on one shared CORDIC and one multiplier, an FLL one order below a PLL of up to third order designed in the discrete domain, a pull-in profile with a wide 1 ms frequency range, a carrier-aided DLL, eight profiles, lock detectors and a lag-one C/N0 estimator, 74 cycles per dump.
 - Bit synchronization: GPS bit-edge histogram, GLONASS meander and bit edge, meander removal, the 30-bit time mark and symbol records, with the switch to a bit-aligned tracking length.
 - Snapshot of up to 65,536 samples at two samples per chip into two SRAM macros, and a 128-lag search with Doppler bins, coherent and noncoherent sums and a sorted top four with a noise floor.
 - Clone of a slot onto another antenna at a common code epoch with software-given offsets, and the loop state copied.
@@ -39,68 +39,114 @@ The test command, as run by continuous integration:
 bash .ci/run
 ```
 
-It installs the Python packages, then runs `make lint`, `make test`, `make elab`, `make formal` and `make mutants` for the units listed in `dv/mutants/ci_units.txt`.
-Single tests run with `make test-one TEST=<name>` (add `IN_SIMULATOR=1` to run a top-level test in the simulator), and the list is `dv/tests/tests.txt`.
+It installs the Python packages, then runs `make lint`, the test list once on coverage builds with the coverage checks after it (`scripts/coverage.py`, the same run as `make coverage`), `make elab`, `make formal` and `make mutants` for the units listed in `dv/mutants/ci_units.txt`.
+The coverage run fails on any test that fails and is not listed as known, on a unit under 90 % of its lines or branches, and on a cover point that no test hits and that `dv/coverage/cover_points.txt` does not list with its reason.
+Single tests run with `make test-one TEST=<name>` (add `IN_SIMULATOR=1` to run a top-level test in the simulator), `make test` runs the list without coverage, and the list is `dv/tests/tests.txt`.
+Tests named `sim_*` run in the simulator and all others in Verilator, which also measures the coverage.
 Tests that fail and stay in the list are in `dv/tests/known_issues.txt`, with their reasons.
-`make coverage` measures coverage, `make synth` synthesizes each unit and the whole design, and three targets repeat the full-length runs outside CI: `make test-full` (long loop and bit synchronization tests at the top level), `make loop-targets` (the closed-loop campaigns and the transmission-time runs) and `make acq-targets` (the search budget, the clone during roll and the handover).
+
+Outside CI:
+
+| Target | What it runs |
+| --- | --- |
+| `make synth`, `make synth-<unit>`, `make synth-top` | synthesis of each unit against the unit constraints, and of the whole design |
+| `make eqcheck` | equivalence of each unit's synthesized netlist with its RTL |
+| `make pnr`, `make pnr-report`, `make gatelevel`, `make drc` | layout on IHP SG13G2, its figures, gate-level runs of routed netlists and the PDK's DRC (see `syn/pnr/README.rst`) |
+| `make test-full` | long loop and bit synchronization tests at the top level |
+| `make loop-targets` | the closed-loop campaigns and the transmission-time runs |
+| `make acq-targets` | the search budget, the clone during roll and the handover at full length |
 
 ## Measured results
 
-Figures are those of the last run of each target.
+Figures are those of the last run of each target on the final design unless a row says otherwise.
 
 | Result | Figure | Requirement | Target |
 | --- | --- | --- | --- |
-| Transmission time rebuilt from latches, noiseless steady state | GPS 0.27 ns, GLONASS 0.98 ns peak (4 runs per system, last 200 ms); at the top level GPS 0.03 ns, GLONASS 0.09 ns over 23 TICs | 2 ns | `make loop-targets` |
-| Transmission time at 45 dB-Hz over 200 ms | standard deviation GPS 1.58 ns, GLONASS 3.85 ns (worst 200 ms window of 10 runs of 500 ms); at the top level 2.24 ns and 3.29 ns over 302 ms | 10 ns | `make loop-targets` |
-| 10 g acceleration step at 35 dB-Hz, dynamic profile | no cycle slip and no loss of lock in 25 seeds per system (2 s runs, step at 0.8 s), peak phase excursion 0.385 cycle, longest stretch without phase lock 335 ms against the 500 ms loss time | no slip, no loss of lock | `make loop-targets` |
-| Noise-only slips at 35 dB-Hz | dynamic profile none in 17.9 s per system; the 1 ms pull-in profile 95 (GPS) and 113 (GLONASS) half-cycle slips in 17.9 s | none stated for pull-in | `make loop-targets` |
-| Loop cycles per dump and queue depth, 48 slots at 1 ms | 74 cycles from transfer to commit, queue peak 46 of 256 | 400 cycles, 48 entries | `make loop-targets` |
-| Search of 2,046 hypotheses by 41 bins over 4 ms | 5,368,868 cycles from the start write to the search interrupt, true cell found | 5.5 M cycles | `make acq-targets` |
-| Clone onto the neighboring antenna during 4 rpm roll | phase lock 2.20 ms after the target starts, no jump in the epoch count | 20 ms | `make acq-targets` |
+| Transmission time rebuilt from latches, noiseless steady state | GPS 0.223 ns, GLONASS 1.002 ns peak (4 runs per system, each over its last 200 ms, two of them 30 s from 0.05 chip off) | 2 ns | `make loop-targets` |
+| Transmission time at 45 dB-Hz over 200 ms | standard deviation GPS 1.28 ns, GLONASS 2.66 ns (worst 200 ms window of 10 runs of 500 ms) | 10 ns | `make loop-targets` |
+| 10 g acceleration step at 35 dB-Hz, dynamic profile | no cycle slip and no loss of lock in 25 seeds per system (2 s runs, step at 0.8 s), peak phase excursion 0.380 cycle (GPS) and 0.410 cycle (GLONASS), longest stretch without phase lock 305 ms against the 500 ms loss time | no slip, no loss of lock | `make loop-targets` |
+| Pull-in, 1 ms profile at 35 dB-Hz | 8 of 8 runs per case from 250 or 300 Hz and half a chip off, either sign, locked within 480 ms (GPS), 542 ms (GLONASS) and 567 ms (GLONASS channel -7), then no slip and no loss of lock to 1.6 s | 800 ms, as the loop section states | `make loop-targets` |
+| Noise-only slips at 35 dB-Hz | none in 17.9 s per system for the pull-in and the dynamic profile | none stated for pull-in | `make loop-targets` |
+| Loop cycles per dump and queue depth, 48 slots at 1 ms | 74 cycles from transfer to commit, queue peak 46 of 96 | 400 cycles, 48 entries | `make loop-targets` |
+| C/N0 estimate against truth | see the table below | within 2 dB, as the loop section states | `make loop-targets` |
+| Search of 2,046 hypotheses by 41 bins over 4 ms | 5,368,874 cycles from the start write to the search interrupt at the top level (5,368,895 in the unit testbench), true cell found | 5.5 M cycles | `make acq-targets` |
+| Clone onto the neighboring antenna during 4 rpm roll | phase lock 5.20 ms after the target starts, but the run fails its record comparison with the clone model (see the known issues) | 20 ms | `make acq-targets` |
 | Acquisition to tracking handover | found in a full-window search, armed from the result, phase lock 3.48 ms after the start block | locks | `make acq-targets` |
-| Loops closed by the host model | software-loop slots hold lock over the last 50 ms of a 60 ms run, records bit-exact (the 20 ms version is in the test list) | lock over 50 ms | `make test-full` |
-| Bit-exact dumps, partials and TIC latches, 48 slots of GPS and GLONASS on four antennas, against the reference model | 194 records over 4.35 ms, no mismatch, every measurement record of a TIC on the same sample | bit-exact, zero skew | `make test-one TEST=track_all48` |
+| Loops closed by the host model | software-loop slots hold lock over the last 50 ms of a 60 ms run, records bit-exact (run before the registered unit boundaries; the 20 ms version is in the test list) | lock over 50 ms | `make test-full` |
+| Bit-exact dumps, partials and TIC latches, 48 slots of GPS and GLONASS on four antennas, against the reference model | no mismatch over 4.35 ms, every measurement record of a TIC on the same sample | bit-exact, zero skew | `make test-one TEST=track_all48` |
 | Fixed-point loss of the front end against floating point at 45 dB-Hz | 0.08 to 0.12 dB | 1.5 dB | `make test-one TEST=py_bounds` |
-| Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (13 checks) | | `make test-one TEST=py_loop_bounds` |
+| Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (15 checks) | | `make test-one TEST=py_loop_bounds` |
 | Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | | `make test-one TEST=py_codes` |
 
-The loop targets were measured on the closed-loop bench, which drives the loop RTL from a per-sample engine model fed by band samples generated from truth.
-Those full-length campaigns, the 60 ms host-loop run and the search, clone and handover targets were run before the loop's last change (C/N0 from the prompt magnitude, and the lock detector's adders split over two cycles), which alters the C/N0 and power-lock readings but no NCO update.
-Their short versions (unit_loop_closed, sim_target_ttime_short, sim_loop_host_closed_short, acq_search_short, acq_clone_lock_short and acq_handover_short) pass on the final design in `make test`.
-The search and clone targets were run in the simulator.
+The loop targets were measured on the closed-loop bench, which drives the loop RTL from its own per-sample engine model fed by band samples generated from truth.
+The top-level transmission-time runs (`sim_target_ttime`, `sim_target_ttime_sigma` in `make loop-targets`) were not run on the final design; their 34 ms version passes in the test list.
+
+C/N0 estimate (mean reading in dB-Hz) against the truth, closed loop, by integration length:
+
+| Truth | GPS 1 / 5 / 10 / 20 ms | GLONASS 1 / 5 / 10 / 20 ms |
+| --- | --- | --- |
+| 25 | 21.6 / 23.3 / 21.3 / 16.8 | 17.2 / 22.9 / 25.2 / 24.6 |
+| 30 | 29.3 / 29.1 / 30.3 / 24.9 | 28.9 / 29.6 / 29.3 / 23.6 |
+| 35 | 34.8 / 34.3 / 34.0 / 35.7 | 35.0 / 33.7 / 33.8 / 34.4 |
+| 40 | 40.1 / 38.9 / 39.4 / 39.0 | 39.7 / 40.2 / 40.9 / 38.5 |
+| 45 | 44.8 / 44.3 / 45.7 / 44.7 | 44.8 / 44.8 / 45.3 / 44.0 |
+| 50 | 49.4 / 49.7 / 49.2 / 49.2 | 49.8 / 49.8 / 50.3 / 49.1 |
+
+Noise alone reads 8.6 dB-Hz on average at 1 ms and 23.3 dB-Hz at 5 ms, under the power-lock threshold, though single 1 ms readings reach 26 dB-Hz in about 6 % of dumps.
 
 | Check | Figure | Target |
 | --- | --- | --- |
-| Test list | 82 of 82 entries pass (unit benches, top-level tests in Verilator and the simulator, Python checks) | `make test` |
-| Formal proofs | 7 of 7 pass: ring replay of both bands, round timing and overruns, slot loads and hardware commits by induction, record order and source waits bounded at depth 24, and the two reset-value mutants of the search feed by induction | `make formal` |
-| Mutants | 44 rows drawn across all eleven units: 40 killed, 2 waived with reasons in `dv/mutants/waivers.csv`, 2 proved equivalent by the proofs named in `dv/mutants/equivalent.csv` | `make mutants` |
-| Line and branch coverage of the RTL | 97.0 % of lines, 96.7 % of branches, 43 of 46 cover points hit (requirement 90 % each and every point) | `make coverage` |
+| Test list | 96 of 97 entries pass on coverage builds, and the one failure is the listed sim_loop_signal_loss_20ms; 45 minutes of wall clock with four tests at once on eight cores, of which 7 minutes are builds | `bash .ci/run` (coverage run) |
+| Line and branch coverage of the RTL | 98.8 % of lines and 96.8 % of branches, every unit at 90 % or more of both except the RAM wrappers' branches (87.5 %, the out-of-range arm of their address check), which were folded into the enable afterwards and measured again in one unit testbench only; 48 of 51 cover points hit and the other three listed with their reasons in `dv/coverage/cover_points.txt` | `make coverage` |
+| Formal proofs | 16 of 16 pass, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, and eight two-copy equivalence proofs of mutants | `make formal` |
+| Mutants | 90 rows drawn across all eleven units (at least ten in the scheduler, engine, loop, bit synchronization, record unit and search, six in the others, 69 in control logic): 81 killed, 8 proved equivalent, 1 waived with its reason, none surviving; 6 minutes with four at once, about 13 minutes one at a time | `make mutants` |
+| Equivalence of each unit's synthesized netlist with its RTL | 11 of 11 proved, the SRAM macros compared at their pins | `make eqcheck` |
 | Elaboration with the chip rules | no latch, loop, undriven or multiply driven net | `make elab` |
 
-The full-length lists hold two known failures (see below), and `make test-full` was last run on parts only.
+Equivalence check times (one run, four threads, on a loaded machine):
 
-Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock, by the synthesis tool's layout estimate:
+| Unit | Cells | Result | Seconds |
+| --- | --- | --- | --- |
+| lmk_dfe | 31,260 | proved | 92 |
+| lmk_cgen | 2,137 | proved | 8 |
+| lmk_tbase | 7,362 | proved | 22 |
+| lmk_rec | 8,236 | proved | 30 |
+| lmk_sched | 201,461 | proved | 379 |
+| lmk_corr | 35,914 | proved | 64 |
+| lmk_csr | 18,500 | proved | 42 |
+| lmk_loop | 47,026 | proved | 163 |
+| lmk_bsync | 71,565 | proved | 104 |
+| lmk_snap | 7,058 | proved | 17 |
+| lmk_acq | 86,591 | proved | 94 |
+
+The equivalence runs predate the last changes to the record writer (the write response ready) and the loop's input stage, which `make eqcheck` has not checked since.
+
+Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock, by the synthesis tool's layout estimate.
+Each unit is synthesized alone against the unit constraints (`syn/lmk_unit.sdc`), which leave an output 1.75 ns and give an input what a registered neighbor leaves, so a unit that meets alone keeps its boundary inside the whole design.
 
 | Unit | Cells | Slack | Target |
 | --- | --- | --- | --- |
-| lmk_dfe | 32,117 | +0.09 ns | `make synth-dfe` |
-| lmk_cgen | 1,881 | +0.19 ns | `make synth-cgen` |
-| lmk_sched | 201,073 | +0.26 ns | `make synth-sched` |
-| lmk_corr | 37,216 | +0.03 ns | `make synth-corr` |
-| lmk_tbase | 7,381 | +0.11 ns | `make synth-tbase` |
-| lmk_rec | 8,048 | +0.004 ns | `make synth-rec` |
-| lmk_csr | 18,459 | +0.26 ns | `make synth-csr` |
-| lmk_loop | 45,265 | +0.32 ns | `make synth-loop` |
-| lmk_bsync | 72,477 | +0.34 ns | `make synth-bsync` |
-| lmk_snap | 6,996 | -0.27 ns | `make synth-snap` |
-| lmk_acq | 86,828 | +2.51 ns | `make synth-acq` |
-| lmk_top | 1,054,962 | -1.54 ns | `make synth-top` |
+| lmk_dfe | 31,260 | +0.27 ns | `make synth-dfe` |
+| lmk_cgen | 2,137 | +0.85 ns | `make synth-cgen` |
+| lmk_sched | 201,461 | +0.007 ns | `make synth-sched` |
+| lmk_corr | 35,914 | +0.06 ns | `make synth-corr` |
+| lmk_tbase | 7,362 | +0.10 ns | `make synth-tbase` |
+| lmk_rec | 8,208 | +0.36 ns | `make synth-rec` |
+| lmk_csr | 18,500 | +0.08 ns | `make synth-csr` |
+| lmk_loop | 46,661 | +0.52 ns | `make synth-loop` |
+| lmk_bsync | 71,565 | +0.01 ns | `make synth-bsync` |
+| lmk_snap | 7,058 | +0.37 ns | `make synth-snap` |
+| lmk_acq | 86,591 | +0.19 ns | `make synth-acq` |
+| lmk_top | 1,035,988 | -1.04 ns (netlist timing -3.15 ns, total -4,004 ns) | `make synth-top` |
 
+Every unit drives its outputs from flops, and the front-end pins pass one register at the top.
 The whole design misses the clock.
-The engine's lane-1 latch path that missed by 1.70 ns in the last landing is pipelined, and the loop's wide lock-detector adders are split, after which the latest path is the master strobe from `fe_valid_i` to the timebase's sample counter, a net that reaches every front-end pipeline.
-Earlier runs of this landing gave -1.67, -1.58, -1.35 and -1.26 ns, the last on the engine alone.
-The snapshot's miss is on its read-data output against the port budget of the constraints; in the whole design that output ends in a register of the search.
-Place and route has not been run, and the project has no layout target yet.
+Its best run, on the design before the last loop and record changes, met by +0.01 ns by the estimate, with the netlist's own timing at -3.27 ns.
+On the final design the latest path is the loop's multiplier (`u_loop.u_core.u_disc.u_mul`), which meets by +0.52 ns in the loop alone, and the netlist timing of the whole is about 3 ns short on deep paths in the loop and the engines' block counters.
+
+The layout and its figures are in `syn/pnr/README.rst`.
+The correlator engine, hardened as a macro, and the code generator alone each close setup and hold at both corners with no DRC or antenna fault from the router, and both pass their own testbenches at gate level from unknown values.
+The whole design has not been laid out to the end.
 
 ## Known issues
 
@@ -108,21 +154,22 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 
 | Item | Reason |
 | --- | --- |
-| Whole-design synthesis | misses the 12.5 ns clock by 1.54 ns (best run of this landing -1.26 ns with only the engine changed). The engine's latch and NCO paths and the loop's lock adders were pipelined; the latest path is now the master strobe from `fe_valid_i` to the timebase's sample counter, whose fanout reaches every front-end pipeline. Registering the strobe and samples at the ports would move every port timing of the specification by one cycle and was not attempted |
-| Snapshot synthesis on its own | -0.27 ns on the read-data output against the port budget of the constraints; in the whole design the output ends in a register of the search |
-| Place and route, equivalence of routed netlists, gate-level run from X | not run, and the project has no layout target yet |
-| Coverage | measured by hand with `make coverage`, not part of CI because it repeats the whole test list with coverage builds |
-| sim_loop_gps_bitsync_short | the first 20 ms dump after the switch gives no symbol where the Symbols rules of the bit synchronization section give one, so the first symbol record starts one symbol late; listed in the known-issues file and run by `make test-full` |
-| sim_loop_pull_in (300 ms) | design and model agree on every record, but the 1 ms pull-in profile of the loop section ends 4 to 6 Hz off and without phase lock, so the profile values miss the run's own pull-in goal; listed in the known-issues file |
-| Pull-in profile at 35 dB-Hz | slips about 5 half cycles a second in noise-only runs, as the design review expects of 1 ms integrations; the dynamic profile does not slip |
-| Code loop settling | the slow DLL integrator that removes the rounding bias settles with a time constant of about 4.5 s, so the GLONASS code error can wander by up to 22 ns at 45 dB-Hz while its 200 ms standard deviation stays within the target |
-| C/N0 at 1 ms | noise alone reads about 31 dB-Hz, above the worked power-lock threshold, so at 1 ms only the phase-lock detector can report a loss |
+| Whole-design synthesis | misses the 12.5 ns clock by 1.04 ns on the final design (best run +0.01 ns), and the netlist's own timing by 3.15 ns, on the loop's multiplier and deep adder paths; two attempts were made |
+| Layout of the whole design | the flat run was stopped after 26.5 minutes and the hardened top after 47 minutes, both in global placement, so setup, hold, DRC, antenna, area and power of the whole design are not measured, and the top-level gate-level run and the top's DRC have not run; two attempts were made (see `syn/pnr/README.rst`) |
+| Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
+| C/N0 below 35 dB-Hz | in the closed loop the estimate reads up to 8.2 dB low (GPS at 20 ms and 25 dB-Hz) because the loop's own phase noise lowers the lag-one correlation, so the 2 dB of the loop section is met from 35 dB-Hz up only, and the C/N0 campaign of `make loop-targets` fails |
+| sim_loop_signal_loss_20ms | design and model agree on all 9 records, but the slot armed on the truth at 45 dB-Hz is not locked after nine 20 ms dumps, so the signal is never switched off and the loss rules are not reached |
+| acq_clone_lock_full | the clone status shows done where the clone model still waits for the capture, and the target differs from its first dump by a few counts; which follows the capture and postponement rules of the tracking section is not decided |
+| `make test-full` | not run in full on the final design (its GLONASS time-mark run alone takes hours); the GPS bit-sync and pull-in runs pass, and the GLONASS time mark is reached only there |
+| Closed-loop bench engine | the bench keeps its own per-sample engine model; the shared model elaborates in Verilator but runs on the whole design's strobes and rounds, and was not fitted to the bench |
+| Mutants that no test can kill | row 3 is waived with its reason in `dv/mutants/waivers.csv`, and rows 47, 49, 72, 73, 94, 96, 102 and 106 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv` |
+| Code loop settling | the slow DLL integrator that removes the rounding bias settles with a time constant of about 4.5 s, so the mean code error at 45 dB-Hz reaches 18 ns (GPS) and 34 ns (GLONASS) over 500 ms while the standard deviation stays within the target |
 | A refused loop commit for a slot disabled with its dump still queued | raises an error record and the refused flag, as the connections section states (design review R4-10) |
-| Clone model at the top level | the clone tests compare the target's words, epoch count, lock and prompt power, but the loop model is not yet given the clone's integrator copy, so clones of hardware-loop slots are not compared record by record |
-| Bit synchronization corners | a mode commit whose target crosses the epoch wrap and a re-arm with a commit in flight are not reached by any test; a full symbol record queue is covered only by an assertion |
-| Search internals | the search array never waiting for a code window rests on the code generator's arbitration bound, checked by assertions in simulation and not proved |
-| Mutant 55 of bit synchronization | killed by a probe of the batch RAM's write port during the clear; the stray write cannot be seen at the unit's ports |
+| Bit synchronization corners | the three corners (a mode commit across the epoch wrap, a re-arm with a commit in flight, a full symbol record queue) are checked in the unit testbench; only the first is reached at the top level |
+| CI time on a machine of two cores | estimated at about two and a quarter hours with the runner's one test at a time there (the list takes about 130 minutes of single-test time, led by the Verilator runs of the top-level loop tests at 8 to 16 minutes each), so over the 120-minute limit; on eight cores the whole run takes about an hour |
+| Record sequence wrap | after 2^32 dropped records the host sees a repeated sequence number, the 32-bit limit of the records section |
 | Error code 7 | a dump dropped by a full loop queue reaches the record unit only in the record proof and the loop's unit testbench, because the budget keeps the queue from filling at the top level |
+
 
 ## Layout
 
@@ -131,8 +178,8 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | `rtl/` | packages, wrappers, units and the top level, with the file list `rtl/lmk_top.f` |
 | `dv/` | class-based testbench, reference model, unit testbenches, Python checks, mutant table |
 | `doc/` | interface specification and design review |
-| `formal/` | formal proof harnesses |
-| `syn/` | timing constraints |
+| `formal/` | formal proof harnesses and checkers, listed in `formal/README.rst` |
+| `syn/` | timing constraints of the whole design and of one unit, and the layout settings in `syn/pnr/` |
 | `sw/include/` | register header for software |
 | `scripts/` | test runner, mutant, coverage and formal scripts, code table generator |
 | `tools/` | tool commands and versions |
