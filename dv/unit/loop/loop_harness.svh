@@ -75,3 +75,14 @@
       commit_taken(commit);
     end
   endtask
+
+  // DUMP DRIVER
+  // One dump, taken on the rising edge between two falling edges.
+  task automatic send(input dump_t item);
+    @(negedge clk);
+    dump = item;
+    dump_take = 1'b1;
+    @(negedge clk);
+    dump = '0;
+    dump_take = 1'b0;
+  endtask

@@ -77,15 +77,6 @@ module tb_loop;
   end
 
   // DRIVERS
-  task automatic send(input dump_t item);
-    @(negedge clk);
-    dump = item;
-    dump_take = 1'b1;
-    @(negedge clk);
-    dump = '0;
-    dump_take = 1'b0;
-  endtask
-
   task automatic send_burst(input dump_t items[$]);
     foreach (items[i]) begin
       @(negedge clk);

@@ -213,15 +213,6 @@ module tb_loop_closed;
     @(negedge clk);
   endtask
 
-  task automatic send(input dump_t d);
-    @(negedge clk);
-    dump = d;
-    dump_take = 1'b1;
-    @(negedge clk);
-    dump = '0;
-    dump_take = 1'b0;
-  endtask
-
   // Clocks until every dump taken has its commit answered
   task automatic drain();
     int unsigned wait_cycles = 0;

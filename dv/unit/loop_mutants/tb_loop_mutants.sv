@@ -46,15 +46,6 @@ module tb_loop_mutants;
   end
 
   // DRIVERS
-  task automatic send(input dump_t item);
-    @(negedge clk);
-    dump = item;
-    dump_take = 1'b1;
-    @(negedge clk);
-    dump = '0;
-    dump_take = 1'b0;
-  endtask
-
   task automatic read_word(input int slot, input int word, output logic [31:0] rdata);
     @(negedge clk);
     reg_req.valid = 1'b1;
