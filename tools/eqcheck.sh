@@ -1,9 +1,17 @@
 #!/usr/bin/env bash
-# Usage: tools/eqcheck.sh OUTDIR UNIT.. (OUTDIR holds UNIT.f and UNIT.sdc for each unit)
+# Usage: tools/eqcheck.sh [--prepare | --routed NETLIST] OUTDIR UNIT.. (OUTDIR holds UNIT.f and UNIT.sdc)
+# --prepare synthesizes and writes the reference without a check, for a layout to start from.
+# --routed checks NETLIST, in which {unit} stands for the unit, against the prepared reference.
 set -u
 
-if [ $# -lt 2 ]; then
-  echo "usage: $0 OUTDIR UNIT.." >&2
+step=synthesized
+routed=
+case ${1:-} in
+  --prepare) step=prepare; shift ;;
+  --routed) step=routed; routed=${2:-}; shift 2 ;;
+esac
+if [ $# -lt 2 ] || { [ $step = routed ] && [ -z "$routed" ]; }; then
+  echo "usage: $0 [--prepare | --routed NETLIST] OUTDIR UNIT.." >&2
   exit 2
 fi
 out_root=$1
@@ -35,8 +43,10 @@ check_unit() {
   local in=$work/in
   local def_args=() lib_args=() lef_args=() macro_libs=() dont_args=() m d status
 
-  rm -rf "$work"
-  mkdir -p "$in"
+  if [ $step != routed ]; then
+    rm -rf "$work"
+    mkdir -p "$in"
+  fi
   for f in "$list" "$sdc" "$std_lib" "$tech_lef" "$std_lef"; do
     [ -r "$f" ] || { echo "cannot read $f"; return 1; }
   done
@@ -55,6 +65,11 @@ check_unit() {
   lib_args=(--lib "$std_lib")
   for f in "${macro_libs[@]}"; do lib_args+=(--lib "$f"); done
 
+  if [ $step = routed ]; then
+    check_routed "$top"
+    return
+  fi
+
   # SYNTHESIS
   # Same-polarity registers, so that each register of the netlist holds its RTL value.
   gatesyn --top "$top" "${lib_args[@]}" --lef "$tech_lef" --lef "$std_lef" "${lef_args[@]}" \
@@ -70,11 +85,42 @@ check_unit() {
     || { echo "reference failed, see $work/ref.log"; return 1; }
   [ -s "$in/ref.v" ] && [ -e "$in/ref.v.boxes" ] || { echo "no reference written"; return 1; }
 
-  # JOB
+  [ $step = prepare ] && return 13
+  write_job "$top" "in/$top.v" check >"$work/job.yaml"
+
+  status=0
+  (cd "$work" && eqcheck --config job.yaml >run.log 2>&1) || status=$?
+  return $((status + 10))
+}
+
+# ROUTED NETLIST
+# The layout's netlist against the reference of its own synthesis, whose stages guide the search.
+# The router's antenna diodes drive nothing, so they are dropped where there are any.
+check_routed() {
+  local top=$1 work=$out_root/$1 netlist=${routed//\{unit\}/$1} status
+  for f in "$netlist" "$work/in/ref.v" "$work/in/ref.v.boxes" "$work/in/stages"; do
+    [ -r "$f" ] || { echo "cannot read $f (run --prepare first)"; return 1; }
+  done
+  rm -rf "$work/routed" "$work"/*_routed*
+  mkdir -p "$work/routed"
+  cp "$netlist" "$work/routed/$top.v" || return 1
+  write_job "$top" "routed/$top.v" check_routed >"$work/job_routed.yaml"
+  if grep -a -q '^ *sg13g2_antennanp ' "$work/routed/$top.v"; then
+    echo "ignored_cells: ['sg13g2_antennanp']" >>"$work/job_routed.yaml"
+  fi
+  status=0
+  (cd "$work" && eqcheck --config job_routed.yaml >run_routed.log 2>&1) || status=$?
+  return $((status + 10))
+}
+
+# JOB
+# Arguments: the top, the netlist below the unit's folder, the name of the log.
+write_job() {
+  local top=$1 netlist=$2 name=$3 f
   {
     echo "input_paths:"
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-    echo "  - ['in/$top.v', 'in/ref.v.boxes']"
+    echo "  - ['$netlist', 'in/ref.v.boxes']"
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
     printf "liberty_files: ['%s'" "$std_lib"
@@ -87,18 +133,16 @@ check_unit() {
     echo "hints: ['in/stages']"
     echo "threads: $threads"
     echo "budget_wall_s: $wall"
-    echo "report_json: report.json"
-    echo "log_file: check.log"
-  } >"$work/job.yaml"
-
-  status=0
-  (cd "$work" && eqcheck --config job.yaml >run.log 2>&1) || status=$?
-  return $((status + 10))
+    echo "report_json: report_$name.json"
+    echo "log_file: $name.log"
+  }
 }
 
 # UNITS
 # Exit 0 of the checker is the only pass. A difference, no answer, a time-out or a refused input
-# leaves the unit unproved.
+# leaves the unit unproved. A prepared unit has no verdict yet and fails any other step.
+suffix=
+[ $step = routed ] && suffix=_routed
 printf '%-12s %-10s %7s %9s %s\n' unit result cells seconds note
 failed=0
 for top in "$@"; do
@@ -110,17 +154,26 @@ for top in "$@"; do
     10) result=PASS ;;
     11) result=FAIL ;;
     12) result=UNDECIDED ;;
+    13) result=PREPARED ;;
     1) result=ERROR ;;
     *) result=ERROR note="checker exit $((code - 10))" ;;
   esac
   cells=$(sed -n 's/.*FLOW-040\] \([0-9]*\) cells.*/\1/p' "$out_root/$top/synth.log" 2>/dev/null | head -n 1)
-  echo "$result $seconds" >"$out_root/$top/result"
-  [ "$result" = PASS ] || failed=$((failed + 1))
+  mkdir -p "$out_root/$top"
+  echo "$result $seconds" >"$out_root/$top/result$suffix"
+  case $step/$result in
+    prepare/PREPARED | */PASS) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
   printf '%-12s %-10s %7s %9s %s\n' "$top" "$result" "${cells:--}" "$seconds" "$note"
-  if [ "$result" != PASS ] && [ -r "$out_root/$top/run.log" ]; then
-    tail -n 5 "$out_root/$top/run.log" | sed 's/^/    /'
+  if [ "$result" != PASS ] && [ -r "$out_root/$top/run$suffix.log" ]; then
+    tail -n 5 "$out_root/$top/run$suffix.log" | sed 's/^/    /'
   fi
 done
 
-echo "$(( $# - failed )) proved, $failed unproved"
+if [ $step = prepare ]; then
+  echo "$(( $# - failed )) prepared, $failed failed"
+else
+  echo "$(( $# - failed )) proved, $failed unproved"
+fi
 [ "$failed" -eq 0 ]
