@@ -181,6 +181,48 @@ ifneq ($(PNR_FLOW),flat)
 endif
 	$(PYTHON) syn/pnr/report.py $(call PNR_DIR,reports,$(PNR_TOP)) $(call PNR_DIR,logs,$(PNR_TOP))
 
+# UNIT LAYOUT
+# Each unit of lmk_top laid out alone, from one config (syn/pnr/unit) and one SDC, in the order of
+# PNR_UNITS and one flow at a time. The RTL of PNR_COMMIT is exported first, so that uncommitted
+# edits never reach a layout. The layout starts from the netlist of the unit's equivalence check,
+# and its routed netlist is then proved against the same reference.
+PNR_UNITS     ?= cgen tbase snap rec csr dfe corr loop bsync acq sched
+PNR_COMMIT    ?= HEAD
+PNR_UNIT_WORK  = $(PNR_BUILD)/unit
+PNR_UNIT_EQ    = $(PNR_UNIT_WORK)/eqcheck
+PNR_UNIT_OUT   = $(PNR_UNIT_WORK)/$(1)/ihp-sg13g2/lmk_$(2)/base
+
+.PHONY: pnr-unit pnr-units pnr-unit-report
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT, one of $(PNR_UNITS)"; exit 1; }
+	@mkdir -p $(PNR_UNIT_EQ)
+	rm -rf $(PNR_UNIT_WORK)/rtl_$(UNIT) && mkdir -p $(PNR_UNIT_WORK)/rtl_$(UNIT)
+	git archive $(PNR_COMMIT) rtl syn/lmk_unit.sdc | tar -x -C $(PNR_UNIT_WORK)/rtl_$(UNIT)
+	git log -1 --format='%h %cI' $(PNR_COMMIT) -- rtl/$(UNIT) rtl/pkg rtl/common > $(PNR_UNIT_WORK)/lmk_$(UNIT).rtl
+	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
+	  { echo '-f $(PKG_F)'; ls rtl/$(UNIT)/*_pkg.sv 2>/dev/null; ls rtl/$(UNIT)/*.sv | grep -v '_pkg\.sv$$'; } \
+	    > $(PNR_UNIT_EQ)/lmk_$(UNIT).f && \
+	  sed -e '$(if $(filter $(UNIT),$(EVENT_UNITS)),,/event_i/d)' syn/lmk_unit.sdc > $(PNR_UNIT_EQ)/lmk_$(UNIT).sdc && \
+	  $(abspath $(EQCHECK_SCRIPT)) --prepare $(PNR_UNIT_EQ) lmk_$(UNIT)
+	$(PNR_LIMITS) $(PNR_UNIT_WORK)/lmk_$(UNIT).log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) \
+	  WORK_HOME=$(PNR_UNIT_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/unit/config.mk) \
+	  LMK_UNIT=$(UNIT) LMK_UNIT_NETLIST=$(PNR_UNIT_EQ)/lmk_$(UNIT)/in/lmk_$(UNIT).v
+	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
+	  $(abspath $(EQCHECK_SCRIPT)) --routed $(PNR_UNIT_WORK)/results/ihp-sg13g2/{unit}/base/6_final.v $(PNR_UNIT_EQ) lmk_$(UNIT) \
+	  | tee $(PNR_UNIT_WORK)/lmk_$(UNIT).eq
+
+# Every unit is tried, and the target fails if any of them did.
+pnr-units:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-unit-report; \
+	test -z "$$failed" || { echo "pnr-units: failed:$$failed"; exit 1; }
+
+pnr-unit-report:
+	$(PYTHON) syn/pnr/report.py --units $(PNR_UNIT_WORK) $(PNR_UNITS)
+
 # GATE LEVEL
 # The routed netlists from unknown values with the PDK's cell and SRAM models: the engine and the
 # code generator in their own benches, then the whole top through reset, register accesses and a

@@ -9,14 +9,33 @@ foreach corner $::env(CORNERS) {
   puts $out [format "setup_ws_ns %.4f" [expr {[sta::worst_slack_scene $scene max] * 1e9}]]
   puts $out [format "hold_ws_ns %.4f" [expr {[sta::worst_slack_scene $scene min] * 1e9}]]
   puts $out [format "setup_tns_ns %.4f" [expr {[sta::total_negative_slack_scene_cmd $scene max] * 1e9}]]
+  puts $out [format "hold_tns_ns %.4f" [expr {[sta::total_negative_slack_scene_cmd $scene min] * 1e9}]]
 }
 
 # ANTENNAS
 puts $out "## antenna"
 puts $out "antenna_nets [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.rpt]"
 
-# AREA
 set block [ord::get_db_block]
+
+# ROUTING
+# A signal net with two pins or more and no wire is left unrouted.
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "## routing"
+puts $out "unrouted_nets $unrouted"
+
+# AREA
 set dbu [expr {double([$block getDefUnits])}]
 set die [$block getDieArea]
 set core [$block getCoreArea]

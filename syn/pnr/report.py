@@ -62,12 +62,114 @@ def total_power(path):
     raise ReportError(f"{path}: no Total line")
 
 
+def key_values(path):
+    values = {}
+    for number, line in enumerate(read(path).splitlines(), 1):
+        if not line.strip():
+            continue
+        key, _, value = line.partition(" ")
+        if not value:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        values[key] = value.strip()
+    return values
+
+
+def unit_row(work, unit, corners):
+    """Returns the figures of one routed unit, and whether it met every target."""
+    design = f"lmk_{unit}"
+    base = Path("ihp-sg13g2") / design / "base"
+    figures_path = work / "reports" / base / "6_figures.rpt"
+
+    usage_path = work / f"{design}.usage"
+    usage = key_values(usage_path)
+    for key in ("seconds", "peak_resident_mib", "exit_status", "verdict"):
+        if key not in usage:
+            raise ReportError(f"{usage_path}: '{key}' is missing")
+    if usage["verdict"] != "finished" or usage["exit_status"] != "0":
+        raise ReportError(f"flow {usage['verdict']}, exit {usage['exit_status']}, after {usage['seconds']} s")
+
+    found = sections(read(figures_path), figures_path)
+    row = {"unit": unit}
+    met = True
+    for corner in corners:
+        section = f"timing {corner}"
+        for check in ("setup", "hold"):
+            worst = need(found, section, f"{check}_ws_ns", figures_path)
+            total = need(found, section, f"{check}_tns_ns", figures_path)
+            row[f"{check} {corner}"] = f"{worst:+.3f}/{total:.3f}"
+            met = met and worst >= 0 and total >= 0
+    drc = route_drc_count(work / "logs" / base / "5_2_route.log")
+    antennas = int(need(found, "antenna", "antenna_nets", figures_path))
+    unrouted = int(need(found, "routing", "unrouted_nets", figures_path))
+    row["DRC"] = str(drc)
+    row["antenna"] = str(antennas)
+    row["unrouted"] = str(unrouted)
+    met = met and drc == 0 and antennas == 0 and unrouted == 0
+    row["die mm2"] = f"{need(found, 'area', 'die_um2', figures_path) / 1e6:.3f}"
+    row["util %"] = f"{need(found, 'area', 'utilization_percent', figures_path):.1f}"
+    row["macros"] = str(int(need(found, "area", "macros", figures_path)))
+    row["run s"] = usage["seconds"]
+    row["peak MiB"] = usage["peak_resident_mib"]
+
+    # Only a proof of the routed netlist passes.
+    result_path = work / "eqcheck" / design / "result_routed"
+    equivalence = read(result_path).split()
+    if not equivalence:
+        raise ReportError(f"{result_path}: empty")
+    row["equivalence"] = equivalence[0]
+    met = met and equivalence[0] == "PASS"
+
+    rtl_path = work / f"{design}.rtl"
+    rtl = read(rtl_path).split()
+    if not rtl:
+        raise ReportError(f"{rtl_path}: empty")
+    row["RTL"] = rtl[0]
+    return row, met
+
+
+def units_table(work, units, corners):
+    columns = ["unit"] + [f"{k} {c}" for k in ("setup", "hold") for c in corners]
+    columns += ["DRC", "antenna", "unrouted", "die mm2", "util %", "macros", "run s", "peak MiB",
+                "equivalence", "RTL", "met"]
+    rows = []
+    failed = []
+    for unit in units:
+        try:
+            row, met = unit_row(work, unit, corners)
+            row["met"] = "yes" if met else "no"
+            if not met:
+                failed.append(unit)
+        except ReportError as error:
+            row = {"unit": unit, "met": f"no figures: {error}"}
+            failed.append(unit)
+        rows.append(row)
+    measured = [row for row in rows if not row["met"].startswith("no figures")]
+    widths = {c: max([len(c)] + [len(row.get(c, "-")) for row in measured]) for c in columns}
+    print("  ".join(c.ljust(widths[c]) for c in columns))
+    for row in rows:
+        if row["met"].startswith("no figures"):
+            print(f"{row['unit'].ljust(widths['unit'])}  {row['met']}")
+        else:
+            print("  ".join(row.get(c, "-").ljust(widths[c]) for c in columns))
+    print("setup and hold: worst slack/total negative slack in ns, after the detailed route")
+    if failed:
+        print(f"pnr-unit-report: not met or not measured: {' '.join(failed)}", file=sys.stderr)
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", type=Path, help="reports folder of the design")
-    parser.add_argument("logs", type=Path, help="logs folder of the design")
+    parser.add_argument("reports", type=Path, help="reports folder of the design, or with --units the work folder")
+    parser.add_argument("logs", nargs="*", help="logs folder of the design, or with --units the units")
     parser.add_argument("--corners", default="slow fast")
+    parser.add_argument("--units", action="store_true", help="one row for each unit of the unit layout")
     args = parser.parse_args()
+    if args.units:
+        return units_table(args.reports, args.logs, args.corners.split())
+    if len(args.logs) != 1:
+        parser.error("give the reports and the logs folder")
+    args.logs = Path(args.logs[0])
 
     figures_path = args.reports / "6_figures.rpt"
     drc_path = args.logs / "5_2_route.log"
