@@ -50,6 +50,8 @@ Every record takes the next 32-bit sequence number when it is created, whether i
 A record is created when the intake takes it from its source (the dump bus, the timebase, bit synchronization or the search), or when the intake raises it from the error latch.
 Numbers start at 0 after reset and wrap modulo 2^32. ``status_o.next_seq`` shows the next number.
 Records reach the ring in sequence order, so a gap in the ring is exactly the set of records dropped in between.
+Each burst carries the oldest stored record that no earlier burst has carried.
+A stored record is therefore carried by one burst only and never passed over by a later one, and no burst carries a record that was dropped at the intake.
 
 Sample time
 ~~~~~~~~~~~
