@@ -263,14 +263,31 @@ gatelevel-cgen:
 	  --top tb_cgen --seed $(GATE_SEED) > $(GATE_BUILD)/unit_cgen.log 2>&1
 	grep -Eq 'tb_cgen: [1-9][0-9]* windows, 0 errors' $(GATE_BUILD)/unit_cgen.log
 
+# A top-level run passes on the test's own verdict and on the bench's check that every control
+# output was known on each cycle after reset, for one cycle at least.
+GATE_TOP_RUN = \
+	$(PNR_LIMITS) $(1).log $(PNR_MEMORY_GIB) $(GATE_MINUTES) \
+	  $(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/top.f $(GATE_MODELS) $(2) \
+	  --top tb_gate_top --seed $(GATE_SEED) +SEED=$(GATE_SEED) +TEST=$(3) || exit 1; \
+	grep -q "TEST PASSED: $(3)" $(1).log || { echo "gatelevel: $(3) failed"; exit 1; }; \
+	grep -Eq '^control outputs: [1-9][0-9]* cycles after reset, 0 with an unknown bit' $(1).log \
+	  || { echo "gatelevel: $(3) left a control output unknown"; exit 1; }
+
 gatelevel-top:
 	@mkdir -p $(GATE_BUILD)
 	@for test in $(GATE_TESTS); do \
-	  $(PNR_LIMITS) $(GATE_BUILD)/top_$$test.log $(PNR_MEMORY_GIB) $(GATE_MINUTES) \
-	    $(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/top.f $(GATE_MODELS) $(GATE_NETLISTS) \
-	    --top tb_top --seed $(GATE_SEED) +SEED=$(GATE_SEED) +TEST=$$test || exit 1; \
-	  grep -q "TEST PASSED: $$test" $(GATE_BUILD)/top_$$test.log || { echo "gatelevel: $$test failed"; exit 1; }; \
+	  $(call GATE_TOP_RUN,$(GATE_BUILD)/top_$$test,$(GATE_NETLISTS),$$test); \
 	done
+
+# The flat synthesized netlist of make synth-top, from unknown values, through one top-level test.
+GATE_SYNTH_TEST ?= sys_reg_reset
+
+.PHONY: gatelevel-synth
+
+gatelevel-synth:
+	@mkdir -p $(PNR_BUILD)/gate_synth
+	@$(call GATE_TOP_RUN,$(PNR_BUILD)/gate_synth/$(GATE_SYNTH_TEST),$(SYNTH_DIR)/lmk_top/lmk_top.v,$(GATE_SYNTH_TEST))
+	@tail -n 4 $(PNR_BUILD)/gate_synth/$(GATE_SYNTH_TEST).log
 
 # PDK DRC
 # DRC_DESIGN=lmk_corr checks the engine macro of the hardened flow alone.

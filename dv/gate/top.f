@@ -13,4 +13,6 @@ dv/tb/lmk_axi_if.sv
 dv/tb/lmk_env_pkg.sv
 dv/model/lmk_model_pkg.sv
 dv/tests/lmk_tests_pkg.sv
+dv/gate/lmk_formal_bind.sv
 dv/tb/tb_top.sv
+dv/gate/tb_gate_top.sv
