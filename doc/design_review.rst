@@ -6,7 +6,8 @@ A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 to 
 The specifications of the loops, bit synchronization, snapshot, search and clone were reviewed in the same way before their tests ran, which added R4-1 to R4-11.
 The cases R5-1 to R5-8 were found by the closed-loop campaigns, the top-level tests and the proofs after every unit ran at the top level, and were kept here because they changed the design or its specification.
 Each row gives the failing case, its severity, the fix and the test or run that covers it.
-Test names are those of the test list and can be run alone with ``make test-one TEST=<name>``.
+Tests are named as they are run.
+A test of the test list runs alone with ``make test-one TEST=<name>``, a longer run is named with its make target, and a proof is named with ``make formal`` and its harness.
 
 .. list-table::
    :header-rows: 1
@@ -21,97 +22,97 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - The engine stored every context word, so a shadow or host write between its load and store was lost. A late scrub write could roll an NCO back a block.
      - high
      - Every word has one writer. The engine stores state words only, and the scrubber's read, correct and write is atomic and skips the state words of held slots.
-     - unit_sched (host contention with loads, stores, fixes and the scrubber), track_dr1_offsets, track_words
+     - unit_sched (host contention with loads, stores, fixes and the scrubber), sim_track_dr1_offsets, track_words
    * - DR-2
      - Loop and bit-sync updates shared one shadow, so one writer's fields applied at the other's epoch. The late cutoff was defined two ways.
      - high
      - Two shadow channels with their own target, request and applied numbers and one owner each, an atomic commit, refusal of a commit into a pending channel, and one cutoff, the per-round copy on cycle 190.
-     - track_update_epoch (BVALID on round cycles 190 and 191 for all four phases and both bands), track_dr1_offsets, unit_sched (copy-cycle cutoff)
+     - sim_track_update_epoch (BVALID on round cycles 190 and 191 for all four phases and both bands), sim_track_dr1_offsets, unit_sched (copy-cycle cutoff, a commit into a pending channel refused)
    * - DR-3
      - After reset the context held random data, so most words decoded as uncorrectable and idle slots faulted.
      - high
      - The scheduler writes zero codewords into every word before any slot access is accepted.
-     - unit_sched (random start), sys_init_first_access, sys_random_start in the simulator with a random two-state start
+     - sim_sys_random_start (every register and slot word at its reset value after a random two-state start), sys_init_first_access, unit_sched (no ready and no load before the 32 initialization cycles, every word zero after them, from a zero start state only)
    * - DR-4
      - A negative code step on an epoch sample wrapped the chip back and raised the epoch twice, giving a one-sample dump and a 1 ms error.
      - high
      - The code phase is one unwrapped number, steps borrow from the epoch count, an epoch is raised only past the last one raised, and a step is at most one chip.
-     - unit_corr (code steps across the wrap), track_code_steps
+     - unit_corr (code steps across the wrap), sim_track_code_steps
    * - DR-5
      - A late arm, a running slot after an overrun and a clone of a stopped source each waited forever.
      - medium
      - A late arm is refused and a missed start returns the slot to idle. After an overrun the NCOs advance over the missed blocks. A clone aborts if its source stops.
-     - unit_corr (overrun skip, start missed), track_lifecycle, track_dr5_overrun (strobe stuck high for 70 cycles mid-traffic). The clone part waits for the clone.
+     - unit_corr (overrun skip, start missed), sim_track_lifecycle (late arms refused), sim_track_dr5_overrun (strobe stuck high for 70 cycles mid-traffic), unit_sched (clone of a disabled or faulted source aborted), acq_clone_disabled
    * - DR-6
      - A clone inherited a 20 ms integration at an arbitrary epoch and got its first correction after 41 ms.
      - high
      - The clone carries its own initial length and profile and copies the source's bit phase and loop state.
-     - not covered yet, the clone is not built
+     - unit_sched (target words of a clone, its own length and profile), unit_loop (clone, clone onto 1 ms targets), acq_clone_mid, acq_clone_lock_short (copied loop state against the model). The 20 ms lock run of make acq-targets (acq_clone_lock_full) locks in 5.20 ms but fails its record comparison, a known issue.
    * - DR-7
      - A GLONASS slot at 20 ms with the meander in place cancelled its own totals.
      - medium
      - The engine wipes the meander once its phase is known, and the loop combines partial and remainder by sign agreement.
-     - unit_corr (meander wipe). The loop part is not built yet.
+     - unit_corr (meander wipe), unit_loop (split-bit combining with and without a sign flip), loop_glo_meander_quick
    * - DR-8
      - At 1 ms and 35 dB-Hz noise stepped the ambiguity count, and the loop ended half a cycle off.
      - high
      - Dynamic profile with 5 ms bit-aligned integrations, a discrete-domain third-order filter and the ambiguity count only at 4 ms or more.
-     - not covered yet, the loops are not built
+     - sim_loop_low_cn0_short (1 ms at 35 dB-Hz with the ambiguity bit set, the count stays 0), unit_loop (third-order filter arithmetic, 10 g step), the step and slip campaigns of make loop-targets
    * - DR-9
      - The top level cannot simulate seconds of tracking inside the test budget.
      - medium
      - Short top-level runs for bit-exact results, and long loop runs around the engine model.
-     - the short top-level runs exist. The long runs wait for the loops.
+     - unit_loop_closed and the campaigns of make loop-targets (the loop RTL around the bench's engine model), the short top-level runs of the test list (track_all48 and the sim_loop_* tests)
    * - DR-10
      - A TIC on the first sample of a GPS block is latched only after the block completes and is processed, later than the plan's bound.
      - low
      - The latch window is four rounds plus the GPS filter latency, and the TIC closes on that bound.
-     - unit_corr (TIC on first and last sample), track_tic_dump
+     - unit_corr (TIC on first and last sample), sim_track_tic_dump
    * - R2-1
      - A slot armed with the pull-in profile could not reach the dynamic profile, because the profile was in no shadow channel.
      - high
      - The profile is a field of the mode channel, and every dump carries the profile in effect.
-     - unit_corr (mode update with a new profile), track_update_epoch
+     - unit_corr (mode update with a new profile), sim_track_update_epoch
    * - R2-2
      - A re-armed slot inherited the previous satellite's pending update and queued dumps.
      - high
      - Arming clears both request numbers, the start clears both applied numbers, and a four-bit generation counts arms and is carried in every dump and latch.
-     - track_lifecycle
+     - sim_track_lifecycle, loop_rearm_queued and sim_loop_rearm_queued (re-armed while its old dump and commit are queued in the loops)
    * - R2-3
      - One slot that stopped before its latch kept its TIC open and every later TIC was skipped.
      - high
      - A TIC closes a fixed time after its sample and its record marks the slots that did not latch.
-     - sys_tic, track_lifecycle
+     - sys_tic_missing_slot (a slot disabled after the due strobe, one TIC record that marks it), sys_tic
    * - R2-4
      - A clone captured just before a code epoch missed the source's epoch, its ms-in-bit step and its update.
      - medium
      - The capture moves to the next write-back when the one-block advance would cross an epoch (tracking section, Clone).
-     - unit_sched (postponement on an epoch crossing, on exact equality and on a pending epoch); the top-level clone tests of the search and clone list
+     - unit_sched (postponement on an epoch crossing, on exact equality and on a pending epoch), acq_clone_cross, acq_clone_pending, acq_clone_negative
    * - R2-5
      - A TIC just after a backward code step latched the ms-in-bit of the last epoch raised with the code phase of the epoch before, 1 ms off.
      - high
      - The latch reports the ms-in-bit of the current epoch count, one less while behind is set.
-     - unit_corr (TIC after a backward step), track_code_steps
+     - unit_corr (TIC on the epoch sample of a backward step). No top-level test takes a TIC while behind is set.
    * - R2-6
      - Late write responses after a ring restart advanced the new write index over records that were never written.
      - high
      - A restart completes only after every issued burst has its response. Those responses never move the new index, and their records count as dropped.
-     - sys_axi_error, sys_rec_restart_drop (which had classified bursts by their response instead of their issue cycle in its host model) and the record proof of the formal flow
+     - sys_axi_error, sys_rec_restart_drop (which had classified bursts by their response instead of their issue cycle in its host model), make formal (lmk_rec, write index, stop and restart)
    * - R3-1
      - A master strobe stuck high for 70 cycles shifted the rounds against the block completions for good, and every later round counted a ring overrun and raised the error interrupt although no block was lost.
      - medium
      - A block that completes inside a round waits for the next one, and an overrun is counted only when a waiting block is passed over.
-     - track_dr5_overrun, unit_sched (early completion inside a round)
+     - sim_track_dr5_overrun, unit_sched (early completion inside a round)
    * - R3-2
      - A host request waiting behind a scrub took the scrub's completion as its own, so a half-word write to an idle slot was answered without reaching the bank.
      - high
      - The shared access's completion goes only to its owner, and only for a valid request within the banks.
-     - track_words, unit_sched (host contention)
+     - track_words, unit_sched (host contention), make formal (lmk_sched_host, each request answered once on its own port)
    * - R3-3
      - A GLONASS block completing on cycle 0 of the round begun for a waiting block passed that block over without an overrun count, and a second completion in a round whose first came on cycle 0 was counted although nothing was lost.
      - medium
      - An overrun is counted for every block that no round replays, with the rings taking the block that completes on cycle 0 (tracking section, Rounds and phases).
-     - track_overrun_round_edge, unit_sched (completions moved onto cycle 0 and extra completions in a round), the scheduler proofs of the formal flow
+     - sim_track_overrun_round_edge, unit_sched (completions moved onto cycle 0 and extra completions in a round), make formal (lmk_sched_seq, round starts and overruns)
    * - R4-1
      - The loop's frequency-rate integrator held a step per integration, so a clone from a 20 ms source onto a 1 ms target under 3 g ramped the frequency twenty times too fast and lost phase within 17 ms.
      - high
@@ -121,7 +122,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - The code rate is quantized to 2^-32 chip per sample and the first-order DLL carried no fraction, so the noiseless code error settled up to 9 ns off on GLONASS and the 2 ns transmission-time target could not be met.
      - high
      - The DLL output and the aiding keep their fraction, which is committed as a code phase step, and a slow integrator removes the bias of the rounded starting code rate.
-     - unit_loop (noiseless code bias 0.27 ns GLONASS, 0.00 ns GPS), the transmission-time target runs
+     - unit_loop (noiseless code bias 0.27 ns GLONASS, 0.00 ns GPS), the noiseless campaign of make loop-targets. The top-level transmission-time runs of make loop-targets were not run on the final design, and their 34 ms version is sim_target_ttime_short.
    * - R4-3
      - A GLONASS clone target started with the meander already wiped, so bit synchronization found the bit edge at mid-bit and never found a time mark.
      - high
@@ -131,27 +132,27 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - The phase-lock detector was seeded by the dumps before the first phase correction, so after a clone it needed up to 25 dumps to rise and missed the 20 ms clone target.
      - medium
      - The averaged powers are seeded by the first tracking dump and averaged faster at first.
-     - unit_loop (phase lock on the first tracking dump)
+     - unit_loop (clone onto 1 ms targets, phase lock on the first tracking dump after the carrier step)
    * - R4-5
      - With the event and error sources always offering, twelve dumps of a phase could take 120 cycles at the record intake, longer than the 64 cycles an engine can hold a dump.
      - medium
      - The dump bus gets at least every other record, so its ready follows its valid within five cycles.
-     - the record proof of the formal flow (wait bounds), sys_rec_all_sources, track_all48
+     - make formal (lmk_rec, grant bounds of 5 and 13 cycles), sys_rec_all_sources, track_all48
    * - R4-6
      - A 10 g step drops the phase-lock flag for about 260 ms with the dynamic profile, so "no loss of lock" had no stated meaning.
      - medium
      - Loss of lock is the lost flag, raised when every lock detector stays low for LOSS_TIME, and the dynamic profile's worked values set 500 ms.
-     - unit_loop (noiseless 10 g step), the 10 g target runs
+     - unit_loop (noiseless 10 g step), the step campaign of make loop-targets
    * - R4-7
      - A search could run on a capture that ended early or on memory never written since reset, and hand over a wrong code phase.
      - medium
      - The snapshot status has a complete bit, set only when a capture runs to its full length, and a search starts only while it is set.
-     - acq_collide (a search after a rejected capture start), unit_acq_design
+     - unit_acq_design (a capture that loses a block ends without complete, and the next search is refused), sys_reset_snap and sys_reset_search (no complete capture after a reset, search start refused), acq_collide (search start during a capture rejected)
    * - R4-8
      - 2^32 is 16 modulo 20, so bit synchronization slipped 4 ms when the epoch count wrapped.
      - low
      - When a dump's epoch count is below the previous one, the stored bit residue steps by 4 modulo 20, which is exact while a slot's dumps are fewer than 2^31 epochs apart.
-     - unit_bsync (GPS and GLONASS slots synchronized before the wrap)
+     - unit_bsync (GPS and GLONASS slots synchronized before the wrap, mode commits across it), loop_gps_bitsync_wrap
    * - R4-9
      - A host mode update in mid-integration made the loop commit from the short dump into a pending rate channel, so the commit was refused and the loop ran open.
      - low
@@ -161,17 +162,17 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - A slot disabled while its last dump waits in the loop queue gets a refused commit, which raises an error record although nothing is wrong.
      - low
      - None. The refusal is counted and reported as the connections section states, so software can tell it apart by the slot's state.
-     - unit_sched (refusal of a commit for an idle slot)
+     - unit_sched (commit for a slot neither armed nor running refused), loop_rearm_queued and sim_loop_rearm_queued (refusals of the disabled slot's queued commits against the model)
    * - R4-11
      - Symbol records were lost without a count when twelve slots ended a batch in one phase.
      - low
      - The symbol record queue holds 64 records in a RAM, more than the worst burst, and an assertion checks that a record never finds it full.
-     - unit_bsync (a held-off intake with up to 17 records waiting)
+     - unit_bsync (the record sink held off until the queue is full, then held full for 10 ms)
    * - R5-1
      - On the 1 ms pull-in profile the second-order FLL's rate integrator built up during pull-in and decayed by only 0.9953 a millisecond, so after 300 ms the carrier was still 4 to 6 Hz off and phase lock never came.
      - high
      - The FLL is one order below the PLL. At 1 ms it reads a four-quadrant angle while two readings in a row pass an eighth of a cycle, and a pulled-in flag hands the carrier to the PLL after two locked dumps. The loop section states the pull-in range and time.
-     - the pull-in campaign of make loop-targets, sim_loop_pull_in, loop_pull_in_short
+     - the pull-in campaign of make loop-targets, sim_loop_pull_in of make test-full, loop_pull_in_short, sim_loop_pull_in_short
    * - R5-2
      - At 1 ms the C/N0 estimate read about 31 dB-Hz on noise alone, above the power-lock threshold, so power lock could not report a loss.
      - medium
@@ -186,7 +187,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - The dump that declared a GPS bit edge was not cut into symbols, so the first symbol record after the switch to 20 ms started one symbol late.
      - medium
      - The declaring dump is cut into symbols with the residue it has just formed, so no symbol is lost at the switch.
-     - sim_loop_gps_bitsync_short, unit_bsync
+     - sim_loop_gps_bitsync_quick, loop_gps_bitsync_wrap, sim_loop_gps_bitsync_short of make test-full, unit_bsync
    * - R5-5
      - With every unit output driven from a flop, the record writer's BREADY rose one cycle after reset, and the first-access test's own write waited on an address it had already handed over.
      - medium
@@ -196,7 +197,7 @@ Test names are those of the test list and can be run alone with ``make test-one 
      - A load read between the two word writes of a rate commit carries the new first word and the old second one.
      - low
      - None in the design, because the load carries the request number copied before the commit toggles it, so the engine applies nothing. The scheduler section states it and the scheduler bench accepts either word until the response.
-     - unit_sched (seed 1 in the simulator)
+     - unit_sched with seed 1 in the simulator (make test-one TEST=unit_sched IN_SIMULATOR=1), which the test list does not run
    * - R5-7
      - The record writer's check that consecutive bursts step the sequence number by less than 2^31 fails once 2^31 records are dropped while one waits in the FIFO.
      - low
