@@ -6,6 +6,7 @@ Every register is 32 bits wide and word aligned.
 The register block holds the configuration of the front ends, timebase, record writer, loops, bit synchronization, snapshot, search and clone in its own flops, and keeps the interrupt status.
 It forwards slot window accesses to the unit that owns the word: the scheduler's host port for the context words and commands, the loops and bit synchronization for their own registers.
 The addresses, field positions and reset values below are also given in the register package and in the C register header, and the test py_regs checks the three against each other.
+It also checks that the register table of the top-level register tests holds every register below with its access type, reset value and writable bits.
 
 Access types:
 
