@@ -343,8 +343,9 @@ typedef struct {
 
 // Source state as written back after one block
 typedef struct {
-  longint          block;          // block just processed
+  longint          block;          // last block processed
   longint unsigned phase_start;
+  bit              repeated;       // store of a bus block that the slot had already processed
   bit              pending;        // the written-back code word holds an epoch not yet raised
   bit              behind;
   bit [63:0]       carr;
@@ -372,6 +373,7 @@ class lmk_model_clone extends lmk_model_track;
   bit                   ambiguous;           // the start fell inside a write-back window
   longint               capture_block = -1;  // block whose write-back was captured
   longint unsigned      capture_phase;
+  bit                   capture_repeated;    // captured from the store of a repeated bus block
   longint unsigned      outcome_cycle;
   bit                   target_behind;
 
@@ -397,6 +399,7 @@ class lmk_model_clone extends lmk_model_track;
     deferred_pending = 0;
     ambiguous = 0;
     capture_block = -1;
+    capture_repeated = 0;
     target_behind = 0;
     outcome_cycle = req.cycle;
     if (req.source >= NUM_SLOT || req.target >= NUM_SLOT || req.source == req.target ||
@@ -423,12 +426,13 @@ class lmk_model_clone extends lmk_model_track;
   endfunction
 
   // SOURCE WRITE-BACK
-  virtual function void run_block(lmk_model_slot slot, int r, longint block, longint skipped,
-                                  longint unsigned phase_start);
+  // Every store with write set is a write-back, a processed, started or skipped block as well as a
+  // bus block that the slot has already processed, whose store carries the words as loaded.
+  function lmk_model_writeback_t writeback_of(lmk_model_slot slot, longint unsigned phase_start, bit repeated);
     lmk_model_writeback_t wb;
-    super.run_block(slot, r, block, skipped, phase_start);
-    wb.block = block;
+    wb.block = slot.next_block - 1;
     wb.phase_start = phase_start;
+    wb.repeated = repeated;
     wb.pending = $signed(slot.epoch - slot.last_raised) > 0;
     wb.behind = $signed(slot.epoch - slot.last_raised) < 0;
     wb.carr = slot.carr;
@@ -438,9 +442,20 @@ class lmk_model_clone extends lmk_model_track;
     wb.chip = slot.chip;
     wb.frac = slot.frac;
     wb.ms_in_bit = slot.ms_in_bit;
+    return wb;
+  endfunction
+
+  function void write_back(lmk_model_slot slot, longint unsigned phase_start, bit repeated);
+    lmk_model_writeback_t wb = writeback_of(slot, phase_start, repeated);
     last_writeback[slot.index] = wb;
     have_writeback[slot.index] = 1;
     if (busy() && slot.index == request.source) consider(wb);
+  endfunction
+
+  virtual function void run_block(lmk_model_slot slot, int r, longint block, longint skipped,
+                                  longint unsigned phase_start);
+    super.run_block(slot, r, block, skipped, phase_start);
+    write_back(slot, phase_start, 1'b0);
   endfunction
 
   function void consider(lmk_model_writeback_t wb);
@@ -527,13 +542,20 @@ class lmk_model_clone extends lmk_model_track;
 
     capture_block = wb.block;
     capture_phase = wb.phase_start;
+    capture_repeated = wb.repeated;
     outcome_cycle = wb.phase_start + WRITEBACK_SPAN;
     outcome = CLONE_DONE;
   endfunction
 
-  // SOURCE STOPS BEFORE THE CAPTURE
+  // REPEATED BLOCK AND SOURCE STOPS BEFORE THE CAPTURE
+  // A GPS bus repeats its block in every second round, and the store of a running slot that meets
+  // a block it has already processed is a write-back too.
   virtual function void process_slot(int s, int r, int p, longint unsigned load);
+    lmk_model_slot slot = slots[s];
+    longint block = (slot.band == BAND_GLO) ? rounds[r].glo_block : rounds[r].gps_block;
+    bit repeated = slot.state == SLOT_RUNNING && block >= 0 && block < slot.next_block;
     super.process_slot(s, r, p, load);
+    if (repeated && slot.state == SLOT_RUNNING) write_back(slot, rounds[r].start + p * PHASE_CYCLES, 1'b1);
     if (busy() && s == request.source && slots[s].state != SLOT_RUNNING) begin
       outcome = CLONE_ABORTED;
       outcome_cycle = load;

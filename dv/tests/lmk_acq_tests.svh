@@ -352,8 +352,9 @@ class lmk_acq_bench extends lmk_track_bench;
       fail($sformatf("CLONE_STATUS %04b, model expects %04b (outcome %s)", status, want,
                      clone_model.outcome.name()));
     if (clone_model.outcome == CLONE_DONE)
-      $display("%s: clone of slot %0d onto slot %0d captured block %0d, %0d write-backs postponed for a crossing and %0d for a pending epoch",
+      $display("%s: clone of slot %0d onto slot %0d captured the state after block %0d%s, %0d write-backs postponed for a crossing and %0d for a pending epoch",
                name, clone_model.request.source, clone_model.request.target, clone_model.capture_block,
+               clone_model.capture_repeated ? " from the store of a repeated bus block" : "",
                clone_model.deferred_crossing, clone_model.deferred_pending);
   endtask
 
@@ -497,6 +498,7 @@ class lmk_acq_tests;
       "acq_clone_negative":    acq_clone_epoch(env, name, 2);
       "acq_clone_busy":        acq_clone_busy(env, name);
       "acq_clone_disabled":    acq_clone_disabled(env, name);
+      "acq_clone_repeat":      acq_clone_repeat(env, name);
       "acq_clone_lock_short":  acq_clone_lock(env, name, 1'b0);
       "acq_clone_lock_full":   acq_clone_lock(env, name, 1'b1);
       "acq_handover_short":    acq_handover(env, name, 1'b0);
@@ -852,6 +854,57 @@ class lmk_acq_tests;
     if (value != 0) bench.fail($sformatf("target PARAM %h written by an aborted clone", value));
     env.wait_cycles(20_000);
     bench.finish_acq(observed);
+  endtask
+
+  // CLONE FROM THE STORE OF A REPEATED GPS BLOCK
+  // The GPS bus repeats its block in every second round. The clone starts after the source's
+  // write-back in a round that processed a new block, so the next store of the source is that of
+  // the repeated block, with the words as loaded, and the target starts one block after them.
+  static task acq_clone_repeat(lmk_env env, string name);
+    lmk_acq_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    lmk_model_clone_e predicted;
+    bit [1:0] resp;
+    bit [3:0] status;
+    int code_offset;
+    int carr_offset;
+    int freq_offset;
+    longint start;
+    longint processed = -1;
+
+    void'(bench.add_gps(7, 310.5, 1250.0));
+    bench.setup();
+    start = bench.block_ahead(BAND_GPS, 6);
+    bench.arm_slot(5, bench.truth(0, 0, start, 2));
+    while (env.fe.strobes < start * 256 + 3 * 40_000) env.wait_cycles(2000);
+
+    // Round in which the source's phase processed a new GPS block
+    bench.geometry_offsets(0, 0, 2, env.fe.strobes, code_offset, carr_offset, freq_offset);
+    for (int tries = 0; tries < 4 && processed < 0; tries++) begin
+      longint unsigned round_start;
+      bench.wait_round_offset(PHASE_CYCLES + LOAD_CYCLE + 24);
+      bench.model.advance(env.cycle());
+      round_start = bench.model.round_of(env.cycle());
+      if (bench.model.newest(BAND_GPS, round_start) != bench.model.newest(BAND_GPS, bench.model.round_of(round_start - 1)))
+        processed = bench.model.newest(BAND_GPS, round_start);
+    end
+    if (processed < 0) begin
+      bench.fail("no round with a new GPS block was found");
+      return;
+    end
+    bench.clone(bench.clone_request(5, 30, 2, code_offset, carr_offset, freq_offset, 1, 0), predicted, resp);
+    if (predicted != CLONE_WAITING) bench.fail($sformatf("model outcome %s at the start", predicted.name()));
+    bench.finish_clone(status);
+    if (status[1]) bench.check_target_words(30);
+    bench.check_irq_bit(lmk_reg_pkg::IRQ_CLONE_LSB, "CLONE");
+    if (!bench.clone_model.capture_repeated || bench.clone_model.capture_block != processed)
+      bench.fail($sformatf("model captured the state after block %0d (repeated %0d), the test placed the capture on the repeat of block %0d",
+                           bench.clone_model.capture_block, bench.clone_model.capture_repeated, processed));
+    while (env.fe.strobes < start * 256 + 10 * 40_000) env.wait_cycles(2000);
+    bench.finish_acq(observed);
+    bench.check_epochs(observed, 5, 30, GPS_CODE_LEN);
+    if (bench.count_dumps(observed, 30) < 4)
+      bench.fail($sformatf("target slot 30 wrote %0d dumps", bench.count_dumps(observed, 30)));
   endtask
 
   // CLONE ONTO THE NEIGHBORING ANTENNA DURING ROLL
