@@ -149,7 +149,9 @@ Request checks
   Otherwise it is aborted if the source is not running.
 
 Capture
-  The source's state words are captured from its next write-back, the state at the first sample of block n = next_block (n = b + 1 after block b).
+  The source's state words are captured from its next write-back, the state at the first sample of block n = next_block (n = b + 1 after the last block b that it processed).
+  Every store with write set is a write-back, including the store for a bus block that the source has already processed, which carries the words as loaded.
+  A GPS bus repeats its block in every second round, so the capture of a GPS source can come one round before block n is processed.
   A write-back is postponed to the source's following one when the engine reports the pending epoch of its code word (the store's pending bit), or when advancing the code phase by 64 times the code rate would reach the next epoch, that is when chip x 2^32 + fraction + 64 x code_rate >= L x 2^32 with L the code length of the source's band.
   Block n then holds no epoch sample of the source, so neither an epoch nor an update of the source falls into it, and the rates are constant over it.
   The clone is aborted if the source stops being running (disable, fault, lost resynchronization) before the capture.
