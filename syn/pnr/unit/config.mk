@@ -10,7 +10,13 @@ export SDC_FILE = $(LMK_PNR_DIR)/unit/lmk_unit.sdc
 export PDN_TCL = $(LMK_PNR_DIR)/pdn.tcl
 
 # FLOORPLAN
-# Units with SRAM macros place them first, with room around each for the pins and the grid.
+# The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop
+# and the bit synchronizer. These units get a lower utilization, because at 50 % the macro placer
+# found no arrangement with room for the wires between the macros.
+LMK_MACRO_UNITS = rec loop bsync
+ifneq ($(filter $(LMK_UNIT),$(LMK_MACRO_UNITS)),)
+  export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.65
 export MACRO_PLACE_HALO = 10 10
