@@ -96,257 +96,127 @@ module lmk_csr_regs
     return ((reg_data_t'(1) << width) - 1) << lsb;
   endfunction
 
-  function automatic rw_entry_t rw_entry(input rw_reg_e index);
-    case (index)
-      RW_FE_CTRL:
-      return
-      '{
-          ADDR_FE_CTRL,
-          field
-          (
-              FE_CTRL_ANT_ENABLE_LSB, FE_CTRL_ANT_ENABLE_W
-          ) |
-          field
-          (
-              FE_CTRL_MASTER_LSB, FE_CTRL_MASTER_W
-          ),
-          FE_CTRL_RESET
-      }
-      ;
-      RW_IRQ_ENABLE: return '{ADDR_IRQ_ENABLE, IRQ_VALID_BITS, IRQ_ENABLE_RESET};
-      RW_SCRUB_CTRL:
-      return
-      '{
-          ADDR_SCRUB_CTRL,
-          field
-          (
-              SCRUB_CTRL_ENABLE_LSB, SCRUB_CTRL_ENABLE_W
-          ) |
-          field
-          (
-              SCRUB_CTRL_INTERVAL_LSB, SCRUB_CTRL_INTERVAL_W
-          ),
-          SCRUB_CTRL_RESET
-      }
-      ;
-      RW_RATE_CARR: return '{ADDR_RATE_CARR, AllBits, RATE_CARR_RESET};
-      RW_RATE_CODE: return '{ADDR_RATE_CODE, AllBits, RATE_CODE_RESET};
-      RW_RATE_STEPS: return '{ADDR_RATE_STEPS, AllBits, RATE_STEPS_RESET};
-      RW_RATE_TARGET: return '{ADDR_RATE_TARGET, AllBits, RATE_TARGET_RESET};
-      RW_MODE_FIELDS:
-      return
-      '{
-          ADDR_MODE_FIELDS,
-          field
-          (
-              MODE_FIELDS_PROFILE_LSB, MODE_FIELDS_PROFILE_W
-          ) |
-          field
-          (
-              MODE_FIELDS_WIPE_LSB, MODE_FIELDS_WIPE_W
-          ) |
-          field
-          (
-              MODE_FIELDS_PARTIAL_LSB, MODE_FIELDS_PARTIAL_W
-          ) |
-          field
-          (
-              MODE_FIELDS_SPACING_LSB, MODE_FIELDS_SPACING_W
-          ) |
-          field
-          (
-              MODE_FIELDS_INT_LEN_LSB, MODE_FIELDS_INT_LEN_W
-          ) |
-          field
-          (
-              MODE_FIELDS_MS_IN_BIT_LSB, MODE_FIELDS_MS_IN_BIT_W
-          ) |
-          field
-          (
-              MODE_FIELDS_ALIGN_LSB, MODE_FIELDS_ALIGN_W
-          ),
-          MODE_FIELDS_RESET
-      }
-      ;
-      RW_MODE_TARGET: return '{ADDR_MODE_TARGET, AllBits, MODE_TARGET_RESET};
-      RW_TIC_CTRL:
-      return '{ADDR_TIC_CTRL, field(TIC_CTRL_PERIODIC_LSB, TIC_CTRL_PERIODIC_W), TIC_CTRL_RESET};
-      RW_TIC_PERIOD: return '{ADDR_TIC_PERIOD, TicBits, TIC_PERIOD_RESET};
-      RW_TIC_FIRST_LO: return '{ADDR_TIC_FIRST_LO, TicBits, TIC_FIRST_LO_RESET};
-      RW_TIC_FIRST_HI: return '{ADDR_TIC_FIRST_HI, AllBits, TIC_FIRST_HI_RESET};
-      RW_PPS_CTRL:
-      return '{ADDR_PPS_CTRL, field(PPS_CTRL_ENABLE_LSB, PPS_CTRL_ENABLE_W), PPS_CTRL_RESET};
-      RW_PPS_TIME_LO: return '{ADDR_PPS_TIME_LO, AllBits, PPS_TIME_LO_RESET};
-      RW_PPS_TIME_HI: return '{ADDR_PPS_TIME_HI, AllBits, PPS_TIME_HI_RESET};
-      RW_PPS_WIDTH: return '{ADDR_PPS_WIDTH, AllBits, PPS_WIDTH_RESET};
-      RW_PPS_PERIOD_LO: return '{ADDR_PPS_PERIOD_LO, AllBits, PPS_PERIOD_LO_RESET};
-      RW_PPS_PERIOD_HI: return '{ADDR_PPS_PERIOD_HI, AllBits, PPS_PERIOD_HI_RESET};
-      RW_EVENT_CTRL:
-      return
-      '{
-          ADDR_EVENT_CTRL,
-          field
-          (
-              EVENT_CTRL_ENABLE_LSB, EVENT_CTRL_ENABLE_W
-          ) |
-          field
-          (
-              EVENT_CTRL_EDGE0_LSB, EVENT_CTRL_EDGE0_W
-          ) |
-          field
-          (
-              EVENT_CTRL_EDGE1_LSB, EVENT_CTRL_EDGE1_W
-          ),
-          EVENT_CTRL_RESET
-      }
-      ;
-      RW_REC_CTRL:
-      return '{ADDR_REC_CTRL, field(REC_CTRL_ENABLE_LSB, REC_CTRL_ENABLE_W), REC_CTRL_RESET};
-      RW_REC_BASE:
-      return '{ADDR_REC_BASE, field(REC_BASE_ADDR_LSB, REC_BASE_ADDR_W), REC_BASE_RESET};
-      RW_REC_SIZE:
-      return '{ADDR_REC_SIZE, field(REC_SIZE_VALUE_LSB, REC_SIZE_VALUE_W), REC_SIZE_RESET};
-      RW_REC_RD_INDEX:
-      return
-      '{ADDR_REC_RD_INDEX, field(REC_RD_INDEX_VALUE_LSB, REC_RD_INDEX_VALUE_W), REC_RD_INDEX_RESET}
-      ;
-      RW_REC_COAL_COUNT:
-      return
-      '{
-          ADDR_REC_COAL_COUNT,
-          field(REC_COAL_COUNT_VALUE_LSB, REC_COAL_COUNT_VALUE_W),
-          REC_COAL_COUNT_RESET
-      }
-      ;
-      RW_REC_COAL_TIMEOUT: return '{ADDR_REC_COAL_TIMEOUT, AllBits, REC_COAL_TIMEOUT_RESET};
-      default: return '0;
-    endcase
+  typedef rw_entry_t [RW_COUNT-1:0] rw_table_t;
+  typedef rw_entry_t [DFE_RW_COUNT-1:0] dfe_table_t;
+
+  function automatic rw_table_t rw_table();
+    rw_table = '0;
+    rw_table[RW_FE_CTRL].addr = ADDR_FE_CTRL;
+    rw_table[RW_FE_CTRL].mask = field(FE_CTRL_ANT_ENABLE_LSB, FE_CTRL_ANT_ENABLE_W) |
+        field(FE_CTRL_MASTER_LSB, FE_CTRL_MASTER_W);
+    rw_table[RW_FE_CTRL].reset = FE_CTRL_RESET;
+    rw_table[RW_IRQ_ENABLE] = '{ADDR_IRQ_ENABLE, IRQ_VALID_BITS, IRQ_ENABLE_RESET};
+    rw_table[RW_SCRUB_CTRL].addr = ADDR_SCRUB_CTRL;
+    rw_table[RW_SCRUB_CTRL].mask = field(SCRUB_CTRL_ENABLE_LSB, SCRUB_CTRL_ENABLE_W) |
+        field(SCRUB_CTRL_INTERVAL_LSB, SCRUB_CTRL_INTERVAL_W);
+    rw_table[RW_SCRUB_CTRL].reset = SCRUB_CTRL_RESET;
+    rw_table[RW_RATE_CARR] = '{ADDR_RATE_CARR, AllBits, RATE_CARR_RESET};
+    rw_table[RW_RATE_CODE] = '{ADDR_RATE_CODE, AllBits, RATE_CODE_RESET};
+    rw_table[RW_RATE_STEPS] = '{ADDR_RATE_STEPS, AllBits, RATE_STEPS_RESET};
+    rw_table[RW_RATE_TARGET] = '{ADDR_RATE_TARGET, AllBits, RATE_TARGET_RESET};
+    rw_table[RW_MODE_FIELDS].addr = ADDR_MODE_FIELDS;
+    rw_table[RW_MODE_FIELDS].mask = field(MODE_FIELDS_PROFILE_LSB, MODE_FIELDS_PROFILE_W) |
+        field(MODE_FIELDS_WIPE_LSB, MODE_FIELDS_WIPE_W) |
+        field(MODE_FIELDS_PARTIAL_LSB, MODE_FIELDS_PARTIAL_W) |
+        field(MODE_FIELDS_SPACING_LSB, MODE_FIELDS_SPACING_W) |
+        field(MODE_FIELDS_INT_LEN_LSB, MODE_FIELDS_INT_LEN_W) |
+        field(MODE_FIELDS_MS_IN_BIT_LSB, MODE_FIELDS_MS_IN_BIT_W) |
+        field(MODE_FIELDS_ALIGN_LSB, MODE_FIELDS_ALIGN_W);
+    rw_table[RW_MODE_FIELDS].reset = MODE_FIELDS_RESET;
+    rw_table[RW_MODE_TARGET] = '{ADDR_MODE_TARGET, AllBits, MODE_TARGET_RESET};
+    rw_table[RW_TIC_CTRL] = '{
+        ADDR_TIC_CTRL,
+        field(TIC_CTRL_PERIODIC_LSB, TIC_CTRL_PERIODIC_W),
+        TIC_CTRL_RESET
+    };
+    rw_table[RW_TIC_PERIOD] = '{ADDR_TIC_PERIOD, TicBits, TIC_PERIOD_RESET};
+    rw_table[RW_TIC_FIRST_LO] = '{ADDR_TIC_FIRST_LO, TicBits, TIC_FIRST_LO_RESET};
+    rw_table[RW_TIC_FIRST_HI] = '{ADDR_TIC_FIRST_HI, AllBits, TIC_FIRST_HI_RESET};
+    rw_table[RW_PPS_CTRL] = '{
+        ADDR_PPS_CTRL,
+        field(PPS_CTRL_ENABLE_LSB, PPS_CTRL_ENABLE_W),
+        PPS_CTRL_RESET
+    };
+    rw_table[RW_PPS_TIME_LO] = '{ADDR_PPS_TIME_LO, AllBits, PPS_TIME_LO_RESET};
+    rw_table[RW_PPS_TIME_HI] = '{ADDR_PPS_TIME_HI, AllBits, PPS_TIME_HI_RESET};
+    rw_table[RW_PPS_WIDTH] = '{ADDR_PPS_WIDTH, AllBits, PPS_WIDTH_RESET};
+    rw_table[RW_PPS_PERIOD_LO] = '{ADDR_PPS_PERIOD_LO, AllBits, PPS_PERIOD_LO_RESET};
+    rw_table[RW_PPS_PERIOD_HI] = '{ADDR_PPS_PERIOD_HI, AllBits, PPS_PERIOD_HI_RESET};
+    rw_table[RW_EVENT_CTRL].addr = ADDR_EVENT_CTRL;
+    rw_table[RW_EVENT_CTRL].mask = field(EVENT_CTRL_ENABLE_LSB, EVENT_CTRL_ENABLE_W) | field(
+        EVENT_CTRL_EDGE0_LSB, EVENT_CTRL_EDGE0_W) | field(EVENT_CTRL_EDGE1_LSB, EVENT_CTRL_EDGE1_W);
+    rw_table[RW_EVENT_CTRL].reset = EVENT_CTRL_RESET;
+    rw_table[RW_REC_CTRL] = '{
+        ADDR_REC_CTRL,
+        field(REC_CTRL_ENABLE_LSB, REC_CTRL_ENABLE_W),
+        REC_CTRL_RESET
+    };
+    rw_table[RW_REC_BASE] = '{
+        ADDR_REC_BASE,
+        field(REC_BASE_ADDR_LSB, REC_BASE_ADDR_W),
+        REC_BASE_RESET
+    };
+    rw_table[RW_REC_SIZE] = '{
+        ADDR_REC_SIZE,
+        field(REC_SIZE_VALUE_LSB, REC_SIZE_VALUE_W),
+        REC_SIZE_RESET
+    };
+    rw_table[RW_REC_RD_INDEX] = '{
+        ADDR_REC_RD_INDEX,
+        field(REC_RD_INDEX_VALUE_LSB, REC_RD_INDEX_VALUE_W),
+        REC_RD_INDEX_RESET
+    };
+    rw_table[RW_REC_COAL_COUNT] = '{
+        ADDR_REC_COAL_COUNT,
+        field(REC_COAL_COUNT_VALUE_LSB, REC_COAL_COUNT_VALUE_W),
+        REC_COAL_COUNT_RESET
+    };
+    rw_table[RW_REC_COAL_TIMEOUT] = '{ADDR_REC_COAL_TIMEOUT, AllBits, REC_COAL_TIMEOUT_RESET};
   endfunction
 
-  function automatic rw_entry_t dfe_entry(input int unsigned index);
-    case (index)
-      DFE_DC_CTRL:
-      return
-      '{ADDR_DFE_DC_CTRL, field(DFE_DC_CTRL_SHIFT_LSB, DFE_DC_CTRL_SHIFT_W), DFE_DC_CTRL_RESET}
-      ;
-      DFE_GPS_FCW: return '{ADDR_DFE_GPS_FCW, AllBits, DFE_GPS_FCW_RESET};
-      DFE_GLO_FCW: return '{ADDR_DFE_GLO_FCW, AllBits, DFE_GLO_FCW_RESET};
-      DFE_REQ_SHIFT:
-      return
-      '{
-          ADDR_DFE_REQ_SHIFT,
-          field
-          (
-              DFE_REQ_SHIFT_GPS_LSB, DFE_REQ_SHIFT_GPS_W
-          ) |
-          field
-          (
-              DFE_REQ_SHIFT_GLO_LSB, DFE_REQ_SHIFT_GLO_W
-          ),
-          DFE_REQ_SHIFT_RESET
-      }
-      ;
-      DFE_AGC_CTRL:
-      return
-      '{
-          ADDR_DFE_AGC_CTRL,
-          field
-          (
-              DFE_AGC_CTRL_MANUAL_LSB, DFE_AGC_CTRL_MANUAL_W
-          ) |
-          field
-          (
-              DFE_AGC_CTRL_GAIN_LSB, DFE_AGC_CTRL_GAIN_W
-          ) |
-          field
-          (
-              DFE_AGC_CTRL_WINDOW_LSB, DFE_AGC_CTRL_WINDOW_W
-          ),
-          DFE_AGC_CTRL_RESET
-      }
-      ;
-      DFE_AGC_LIMITS:
-      return
-      '{
-          ADDR_DFE_AGC_LIMITS,
-          field
-          (
-              DFE_AGC_LIMITS_MIN_LSB, DFE_AGC_LIMITS_MIN_W
-          ) |
-          field
-          (
-              DFE_AGC_LIMITS_MAX_LSB, DFE_AGC_LIMITS_MAX_W
-          ),
-          DFE_AGC_LIMITS_RESET
-      }
-      ;
-      DFE_AGC_TARGET:
-      return
-      '{
-          ADDR_DFE_AGC_TARGET,
-          field(DFE_AGC_TARGET_VALUE_LSB, DFE_AGC_TARGET_VALUE_W),
-          DFE_AGC_TARGET_RESET
-      }
-      ;
-      DFE_AGC_DEADBAND:
-      return
-      '{
-          ADDR_DFE_AGC_DEADBAND,
-          field(DFE_AGC_DEADBAND_VALUE_LSB, DFE_AGC_DEADBAND_VALUE_W),
-          DFE_AGC_DEADBAND_RESET
-      }
-      ;
-      default: return '0;
-    endcase
+  // Addresses are offsets in the block of one antenna
+  function automatic dfe_table_t dfe_table();
+    dfe_table = '0;
+    dfe_table[DFE_DC_CTRL] = '{
+        ADDR_DFE_DC_CTRL,
+        field(DFE_DC_CTRL_SHIFT_LSB, DFE_DC_CTRL_SHIFT_W),
+        DFE_DC_CTRL_RESET
+    };
+    dfe_table[DFE_GPS_FCW] = '{ADDR_DFE_GPS_FCW, AllBits, DFE_GPS_FCW_RESET};
+    dfe_table[DFE_GLO_FCW] = '{ADDR_DFE_GLO_FCW, AllBits, DFE_GLO_FCW_RESET};
+    dfe_table[DFE_REQ_SHIFT].addr = ADDR_DFE_REQ_SHIFT;
+    dfe_table[DFE_REQ_SHIFT].mask = field(DFE_REQ_SHIFT_GPS_LSB, DFE_REQ_SHIFT_GPS_W) |
+        field(DFE_REQ_SHIFT_GLO_LSB, DFE_REQ_SHIFT_GLO_W);
+    dfe_table[DFE_REQ_SHIFT].reset = DFE_REQ_SHIFT_RESET;
+    dfe_table[DFE_AGC_CTRL].addr = ADDR_DFE_AGC_CTRL;
+    dfe_table[DFE_AGC_CTRL].mask = field(DFE_AGC_CTRL_MANUAL_LSB, DFE_AGC_CTRL_MANUAL_W) |
+        field(DFE_AGC_CTRL_GAIN_LSB, DFE_AGC_CTRL_GAIN_W) |
+        field(DFE_AGC_CTRL_WINDOW_LSB, DFE_AGC_CTRL_WINDOW_W);
+    dfe_table[DFE_AGC_CTRL].reset = DFE_AGC_CTRL_RESET;
+    dfe_table[DFE_AGC_LIMITS].addr = ADDR_DFE_AGC_LIMITS;
+    dfe_table[DFE_AGC_LIMITS].mask = field(DFE_AGC_LIMITS_MIN_LSB, DFE_AGC_LIMITS_MIN_W) |
+        field(DFE_AGC_LIMITS_MAX_LSB, DFE_AGC_LIMITS_MAX_W);
+    dfe_table[DFE_AGC_LIMITS].reset = DFE_AGC_LIMITS_RESET;
+    dfe_table[DFE_AGC_TARGET] = '{
+        ADDR_DFE_AGC_TARGET,
+        field(DFE_AGC_TARGET_VALUE_LSB, DFE_AGC_TARGET_VALUE_W),
+        DFE_AGC_TARGET_RESET
+    };
+    dfe_table[DFE_AGC_DEADBAND] = '{
+        ADDR_DFE_AGC_DEADBAND,
+        field(DFE_AGC_DEADBAND_VALUE_LSB, DFE_AGC_DEADBAND_VALUE_W),
+        DFE_AGC_DEADBAND_RESET
+    };
   endfunction
 
   function automatic reg_addr_t dfe_address(input reg_addr_t antenna, input reg_addr_t offset);
     return DFE_BASE + antenna * DFE_STRIDE + offset;
   endfunction
 
-  // TABLE OF THE FILE
+  // REGISTER FILE
   // Entries 0 to RW_COUNT - 1 are the global registers, then DFE_RW_COUNT per antenna.
   localparam int unsigned FileCount = RW_COUNT + NUM_ANT * DFE_RW_COUNT;
 
-  typedef reg_addr_t [FileCount-1:0] addr_table_t;
-  typedef reg_data_t [FileCount-1:0] data_table_t;
-
-  function automatic rw_entry_t file_entry(input int unsigned index);
-    rw_entry_t   entry;
-    int unsigned offset;
-    offset = index - int'(RW_COUNT);
-    if (index < int'(RW_COUNT)) begin
-      entry = rw_entry(rw_reg_e'(index));
-    end else begin
-      entry = dfe_entry(offset % int'(DFE_RW_COUNT));
-      entry.addr = dfe_address(reg_addr_t'(offset / int'(DFE_RW_COUNT)), entry.addr);
-    end
-    return entry;
-  endfunction
-
-  function automatic addr_table_t addr_table();
-    for (int unsigned index = 0; index < FileCount; index++) begin
-      addr_table[index] = file_entry(index).addr;
-    end
-  endfunction
-
-  function automatic data_table_t mask_table();
-    for (int unsigned index = 0; index < FileCount; index++) begin
-      mask_table[index] = file_entry(index).mask;
-    end
-  endfunction
-
-  function automatic data_table_t reset_table();
-    for (int unsigned index = 0; index < FileCount; index++) begin
-      reset_table[index] = file_entry(index).reset;
-    end
-  endfunction
-
-  function automatic int unsigned dfe_index(input int unsigned antenna, input dfe_reg_e index);
-    return int'(RW_COUNT) + antenna * int'(DFE_RW_COUNT) + int'(index);
-  endfunction
-
-  // REGISTER FILE
   reg_data_t                                   wdata_lanes;  // disabled lanes read as zero
   logic      [FileCount-1:0]                   file_hit;
   reg_data_t [FileCount-1:0]                   file_merged;
@@ -357,10 +227,14 @@ module lmk_csr_regs
   logic                                        write_refused;
 
   lmk_csr_file #(
-      .COUNT (FileCount),
-      .ADDRS (addr_table()),
-      .MASKS (mask_table()),
-      .RESETS(reset_table())
+      .entry_t     (rw_entry_t),
+      .COUNT       (RW_COUNT),
+      .ENTRIES     (rw_table()),
+      .BANKS       (NUM_ANT),
+      .BANK_COUNT  (DFE_RW_COUNT),
+      .BANK_ENTRIES(dfe_table()),
+      .BANK_BASE   (DFE_BASE),
+      .BANK_STRIDE (DFE_STRIDE)
   ) u_file (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -376,15 +250,8 @@ module lmk_csr_regs
       .q_o     (file_q)
   );
 
-  assign rw_q = file_q[RW_COUNT-1:0];
-
-  always_comb begin
-    for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
-      for (int index = 0; index < DFE_RW_COUNT; index++) begin
-        dfe_q[antenna][index] = file_q[dfe_index(antenna, dfe_reg_e'(index))];
-      end
-    end
-  end
+  assign rw_q  = file_q[RW_COUNT-1:0];
+  assign dfe_q = file_q[FileCount-1:RW_COUNT];
 
   // Minimum values are checked after the byte lanes are merged, and no other register needs the
   // merged contents

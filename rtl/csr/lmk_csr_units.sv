@@ -76,159 +76,94 @@ module lmk_csr_units
     return ((reg_data_t'(1) << width) - 1) << lsb;
   endfunction
 
-  function automatic rw_entry_t rw_entry(input rw_reg_e index);
-    rw_entry_t entry;
-    unique case (index)
-      RW_CLONE_SLOTS: begin
-        entry.addr = ADDR_CLONE_SLOTS;
-        entry.mask = field(CLONE_SLOTS_SOURCE_LSB, CLONE_SLOTS_SOURCE_W) |
-            field(CLONE_SLOTS_TARGET_LSB, CLONE_SLOTS_TARGET_W) |
-            field(CLONE_SLOTS_ANTENNA_LSB, CLONE_SLOTS_ANTENNA_W);
-        entry.reset = CLONE_SLOTS_RESET;
-      end
-      RW_CLONE_CODE_OFFSET: entry = '{ADDR_CLONE_CODE_OFFSET, AllBits, CLONE_CODE_OFFSET_RESET};
-      RW_CLONE_CARR_OFFSET: entry = '{ADDR_CLONE_CARR_OFFSET, AllBits, CLONE_CARR_OFFSET_RESET};
-      RW_CLONE_FREQ_OFFSET: entry = '{ADDR_CLONE_FREQ_OFFSET, AllBits, CLONE_FREQ_OFFSET_RESET};
-      RW_CLONE_MODE: begin
-        entry.addr = ADDR_CLONE_MODE;
-        entry.mask = field(CLONE_MODE_INT_LEN_LSB, CLONE_MODE_INT_LEN_W) |
-            field(CLONE_MODE_PROFILE_LSB, CLONE_MODE_PROFILE_W);
-        entry.reset = CLONE_MODE_RESET;
-      end
-      RW_BSYNC_CTRL: begin
-        entry.addr = ADDR_BSYNC_CTRL;
-        entry.mask = field(BSYNC_CTRL_AUTO_LSB, BSYNC_CTRL_AUTO_W) |
-            field(BSYNC_CTRL_INT_LEN_LSB, BSYNC_CTRL_INT_LEN_W) |
-            field(BSYNC_CTRL_PROFILE_LSB, BSYNC_CTRL_PROFILE_W);
-        entry.reset = BSYNC_CTRL_RESET;
-      end
-      RW_BSYNC_GPS: entry = '{ADDR_BSYNC_GPS, AllBits, BSYNC_GPS_RESET};
-      RW_BSYNC_GLO: entry = '{ADDR_BSYNC_GLO, AllBits, BSYNC_GLO_RESET};
-      RW_BSYNC_MARK:
-      entry = '{
-          ADDR_BSYNC_MARK,
-          field(BSYNC_MARK_ERRORS_LSB, BSYNC_MARK_ERRORS_W),
-          BSYNC_MARK_RESET
-      };
-      RW_SNAP_SOURCE: begin
-        entry.addr = ADDR_SNAP_SOURCE;
-        entry.mask = field(SNAP_SOURCE_ANTENNA_LSB, SNAP_SOURCE_ANTENNA_W) |
-            field(SNAP_SOURCE_BAND_LSB, SNAP_SOURCE_BAND_W) |
-            field(SNAP_SOURCE_FDMA_LSB, SNAP_SOURCE_FDMA_W);
-        entry.reset = SNAP_SOURCE_RESET;
-      end
-      RW_SNAP_LENGTH:
-      entry = '{
-          ADDR_SNAP_LENGTH,
-          field(SNAP_LENGTH_VALUE_LSB, SNAP_LENGTH_VALUE_W),
-          SNAP_LENGTH_RESET
-      };
-      RW_SNAP_RATE:
-      entry = '{ADDR_SNAP_RATE, field(SNAP_RATE_HALF_LSB, SNAP_RATE_HALF_W), SNAP_RATE_RESET};
-      RW_ACQ_SIGNAL: begin
-        entry.addr = ADDR_ACQ_SIGNAL;
-        entry.mask = field(ACQ_SIGNAL_PRN_LSB, ACQ_SIGNAL_PRN_W) |
-            field(ACQ_SIGNAL_BAND_LSB, ACQ_SIGNAL_BAND_W);
-        entry.reset = ACQ_SIGNAL_RESET;
-      end
-      RW_ACQ_LAGS: begin
-        entry.addr = ADDR_ACQ_LAGS;
-        entry.mask = field(ACQ_LAGS_FIRST_LSB, ACQ_LAGS_FIRST_W) |
-            field(ACQ_LAGS_COUNT_LSB, ACQ_LAGS_COUNT_W);
-        entry.reset = ACQ_LAGS_RESET;
-      end
-      RW_ACQ_BINS: begin
-        entry.addr = ADDR_ACQ_BINS;
-        entry.mask = field(ACQ_BINS_FIRST_LSB, ACQ_BINS_FIRST_W) |
-            field(ACQ_BINS_COUNT_LSB, ACQ_BINS_COUNT_W);
-        entry.reset = ACQ_BINS_RESET;
-      end
-      RW_ACQ_BIN_SPACING: entry = '{ADDR_ACQ_BIN_SPACING, AllBits, ACQ_BIN_SPACING_RESET};
-      RW_ACQ_INTEGRATION: begin
-        entry.addr = ADDR_ACQ_INTEGRATION;
-        entry.mask = field(ACQ_INTEGRATION_COHERENT_LSB, ACQ_INTEGRATION_COHERENT_W) |
-            field(ACQ_INTEGRATION_NONCOHERENT_LSB, ACQ_INTEGRATION_NONCOHERENT_W);
-        entry.reset = ACQ_INTEGRATION_RESET;
-      end
-      default: entry = '0;
-    endcase
-    return entry;
+  typedef rw_entry_t [RW_COUNT-1:0] rw_table_t;
+  typedef rw_entry_t [LOOP_RW_COUNT-1:0] loop_table_t;
+
+  function automatic rw_table_t rw_table();
+    rw_table = '0;
+    rw_table[RW_CLONE_SLOTS].addr = ADDR_CLONE_SLOTS;
+    rw_table[RW_CLONE_SLOTS].mask = field(CLONE_SLOTS_SOURCE_LSB, CLONE_SLOTS_SOURCE_W) |
+        field(CLONE_SLOTS_TARGET_LSB, CLONE_SLOTS_TARGET_W) |
+        field(CLONE_SLOTS_ANTENNA_LSB, CLONE_SLOTS_ANTENNA_W);
+    rw_table[RW_CLONE_SLOTS].reset = CLONE_SLOTS_RESET;
+    rw_table[RW_CLONE_CODE_OFFSET] = '{ADDR_CLONE_CODE_OFFSET, AllBits, CLONE_CODE_OFFSET_RESET};
+    rw_table[RW_CLONE_CARR_OFFSET] = '{ADDR_CLONE_CARR_OFFSET, AllBits, CLONE_CARR_OFFSET_RESET};
+    rw_table[RW_CLONE_FREQ_OFFSET] = '{ADDR_CLONE_FREQ_OFFSET, AllBits, CLONE_FREQ_OFFSET_RESET};
+    rw_table[RW_CLONE_MODE].addr = ADDR_CLONE_MODE;
+    rw_table[RW_CLONE_MODE].mask = field(CLONE_MODE_INT_LEN_LSB, CLONE_MODE_INT_LEN_W) |
+        field(CLONE_MODE_PROFILE_LSB, CLONE_MODE_PROFILE_W);
+    rw_table[RW_CLONE_MODE].reset = CLONE_MODE_RESET;
+    rw_table[RW_BSYNC_CTRL].addr = ADDR_BSYNC_CTRL;
+    rw_table[RW_BSYNC_CTRL].mask = field(BSYNC_CTRL_AUTO_LSB, BSYNC_CTRL_AUTO_W) |
+        field(BSYNC_CTRL_INT_LEN_LSB, BSYNC_CTRL_INT_LEN_W) |
+        field(BSYNC_CTRL_PROFILE_LSB, BSYNC_CTRL_PROFILE_W);
+    rw_table[RW_BSYNC_CTRL].reset = BSYNC_CTRL_RESET;
+    rw_table[RW_BSYNC_GPS] = '{ADDR_BSYNC_GPS, AllBits, BSYNC_GPS_RESET};
+    rw_table[RW_BSYNC_GLO] = '{ADDR_BSYNC_GLO, AllBits, BSYNC_GLO_RESET};
+    rw_table[RW_BSYNC_MARK] = '{
+        ADDR_BSYNC_MARK,
+        field(BSYNC_MARK_ERRORS_LSB, BSYNC_MARK_ERRORS_W),
+        BSYNC_MARK_RESET
+    };
+    rw_table[RW_SNAP_SOURCE].addr = ADDR_SNAP_SOURCE;
+    rw_table[RW_SNAP_SOURCE].mask = field(SNAP_SOURCE_ANTENNA_LSB, SNAP_SOURCE_ANTENNA_W) | field(
+        SNAP_SOURCE_BAND_LSB, SNAP_SOURCE_BAND_W) | field(SNAP_SOURCE_FDMA_LSB, SNAP_SOURCE_FDMA_W);
+    rw_table[RW_SNAP_SOURCE].reset = SNAP_SOURCE_RESET;
+    rw_table[RW_SNAP_LENGTH] = '{
+        ADDR_SNAP_LENGTH,
+        field(SNAP_LENGTH_VALUE_LSB, SNAP_LENGTH_VALUE_W),
+        SNAP_LENGTH_RESET
+    };
+    rw_table[RW_SNAP_RATE] = '{
+        ADDR_SNAP_RATE,
+        field(SNAP_RATE_HALF_LSB, SNAP_RATE_HALF_W),
+        SNAP_RATE_RESET
+    };
+    rw_table[RW_ACQ_SIGNAL].addr = ADDR_ACQ_SIGNAL;
+    rw_table[RW_ACQ_SIGNAL].mask = field(ACQ_SIGNAL_PRN_LSB, ACQ_SIGNAL_PRN_W) |
+        field(ACQ_SIGNAL_BAND_LSB, ACQ_SIGNAL_BAND_W);
+    rw_table[RW_ACQ_SIGNAL].reset = ACQ_SIGNAL_RESET;
+    rw_table[RW_ACQ_LAGS].addr = ADDR_ACQ_LAGS;
+    rw_table[RW_ACQ_LAGS].mask = field(ACQ_LAGS_FIRST_LSB, ACQ_LAGS_FIRST_W) |
+        field(ACQ_LAGS_COUNT_LSB, ACQ_LAGS_COUNT_W);
+    rw_table[RW_ACQ_LAGS].reset = ACQ_LAGS_RESET;
+    rw_table[RW_ACQ_BINS].addr = ADDR_ACQ_BINS;
+    rw_table[RW_ACQ_BINS].mask = field(ACQ_BINS_FIRST_LSB, ACQ_BINS_FIRST_W) |
+        field(ACQ_BINS_COUNT_LSB, ACQ_BINS_COUNT_W);
+    rw_table[RW_ACQ_BINS].reset = ACQ_BINS_RESET;
+    rw_table[RW_ACQ_BIN_SPACING] = '{ADDR_ACQ_BIN_SPACING, AllBits, ACQ_BIN_SPACING_RESET};
+    rw_table[RW_ACQ_INTEGRATION].addr = ADDR_ACQ_INTEGRATION;
+    rw_table[RW_ACQ_INTEGRATION].mask =
+        field(ACQ_INTEGRATION_COHERENT_LSB, ACQ_INTEGRATION_COHERENT_W) |
+        field(ACQ_INTEGRATION_NONCOHERENT_LSB, ACQ_INTEGRATION_NONCOHERENT_W);
+    rw_table[RW_ACQ_INTEGRATION].reset = ACQ_INTEGRATION_RESET;
   endfunction
 
-  function automatic rw_entry_t loop_entry(input int unsigned index);
-    rw_entry_t entry;
-    unique case (index)
-      LOOP_CTRL: begin
-        entry.addr = ADDR_LOOP_CTRL;
-        entry.mask = field(LOOP_CTRL_PLL_ORDER_LSB, LOOP_CTRL_PLL_ORDER_W) |
-            field(LOOP_CTRL_AMBIGUITY_LSB, LOOP_CTRL_AMBIGUITY_W) |
-            field(LOOP_CTRL_FLL_LSB, LOOP_CTRL_FLL_W);
-        entry.reset = LOOP_CTRL_RESET;
-      end
-      LOOP_PLL_K1: entry = '{ADDR_LOOP_PLL_K1, AllBits, LOOP_COEFF_RESET};
-      LOOP_PLL_K2: entry = '{ADDR_LOOP_PLL_K2, AllBits, LOOP_COEFF_RESET};
-      LOOP_PLL_K3: entry = '{ADDR_LOOP_PLL_K3, AllBits, LOOP_COEFF_RESET};
-      LOOP_FLL_K1: entry = '{ADDR_LOOP_FLL_K1, AllBits, LOOP_COEFF_RESET};
-      LOOP_FLL_K2: entry = '{ADDR_LOOP_FLL_K2, AllBits, LOOP_COEFF_RESET};
-      LOOP_DLL_K1: entry = '{ADDR_LOOP_DLL_K1, AllBits, LOOP_COEFF_RESET};
-      LOOP_LOCK: entry = '{ADDR_LOOP_LOCK, AllBits, LOOP_LOCK_RESET};
-      default: entry = '0;
-    endcase
-    return entry;
-  endfunction
-
-  function automatic reg_addr_t loop_address(input reg_addr_t profile, input reg_addr_t offset);
-    return LOOP_PROFILE_BASE + profile * LOOP_PROFILE_STRIDE + offset;
+  // Addresses are offsets in the block of one profile
+  function automatic loop_table_t loop_table();
+    loop_table = '0;
+    loop_table[LOOP_CTRL].addr = ADDR_LOOP_CTRL;
+    loop_table[LOOP_CTRL].mask = field(LOOP_CTRL_PLL_ORDER_LSB, LOOP_CTRL_PLL_ORDER_W) | field(
+        LOOP_CTRL_AMBIGUITY_LSB, LOOP_CTRL_AMBIGUITY_W) | field(LOOP_CTRL_FLL_LSB, LOOP_CTRL_FLL_W);
+    loop_table[LOOP_CTRL].reset = LOOP_CTRL_RESET;
+    loop_table[LOOP_PLL_K1] = '{ADDR_LOOP_PLL_K1, AllBits, LOOP_COEFF_RESET};
+    loop_table[LOOP_PLL_K2] = '{ADDR_LOOP_PLL_K2, AllBits, LOOP_COEFF_RESET};
+    loop_table[LOOP_PLL_K3] = '{ADDR_LOOP_PLL_K3, AllBits, LOOP_COEFF_RESET};
+    loop_table[LOOP_FLL_K1] = '{ADDR_LOOP_FLL_K1, AllBits, LOOP_COEFF_RESET};
+    loop_table[LOOP_FLL_K2] = '{ADDR_LOOP_FLL_K2, AllBits, LOOP_COEFF_RESET};
+    loop_table[LOOP_DLL_K1] = '{ADDR_LOOP_DLL_K1, AllBits, LOOP_COEFF_RESET};
+    loop_table[LOOP_LOCK] = '{ADDR_LOOP_LOCK, AllBits, LOOP_LOCK_RESET};
   endfunction
 
   function automatic reg_addr_t result_address(input reg_addr_t peak, input reg_addr_t offset);
     return ACQ_RESULT_BASE + peak * ACQ_RESULT_STRIDE + offset;
   endfunction
 
-  // TABLE OF THE FILE
+  // REGISTER FILE
   // Entries 0 to RW_COUNT - 1 are the clone, bit synchronization, snapshot and search registers,
   // then LOOP_RW_COUNT per profile.
   localparam int unsigned FileCount = RW_COUNT + NUM_PROFILE * LOOP_RW_COUNT;
 
-  typedef reg_addr_t [FileCount-1:0] addr_table_t;
-  typedef reg_data_t [FileCount-1:0] data_table_t;
-
-  function automatic rw_entry_t file_entry(input int unsigned index);
-    rw_entry_t   entry;
-    int unsigned offset;
-    offset = index - int'(RW_COUNT);
-    if (index < int'(RW_COUNT)) begin
-      entry = rw_entry(rw_reg_e'(index));
-    end else begin
-      entry = loop_entry(offset % int'(LOOP_RW_COUNT));
-      entry.addr = loop_address(reg_addr_t'(offset / int'(LOOP_RW_COUNT)), entry.addr);
-    end
-    return entry;
-  endfunction
-
-  function automatic addr_table_t addr_table();
-    for (int unsigned index = 0; index < FileCount; index++) begin
-      addr_table[index] = file_entry(index).addr;
-    end
-  endfunction
-
-  function automatic data_table_t mask_table();
-    for (int unsigned index = 0; index < FileCount; index++) begin
-      mask_table[index] = file_entry(index).mask;
-    end
-  endfunction
-
-  function automatic data_table_t reset_table();
-    for (int unsigned index = 0; index < FileCount; index++) begin
-      reset_table[index] = file_entry(index).reset;
-    end
-  endfunction
-
-  function automatic int unsigned loop_index(input int unsigned profile, input loop_reg_e index);
-    return int'(RW_COUNT) + profile * int'(LOOP_RW_COUNT) + int'(index);
-  endfunction
-
-  // REGISTER FILE
   reg_data_t                                      wdata_lanes;  // disabled lanes read as zero
   logic      [  FileCount-1:0]                    file_hit;
   reg_data_t [  FileCount-1:0]                    file_merged;
@@ -239,10 +174,14 @@ module lmk_csr_units
   logic                                           write_refused;
 
   lmk_csr_file #(
-      .COUNT (FileCount),
-      .ADDRS (addr_table()),
-      .MASKS (mask_table()),
-      .RESETS(reset_table())
+      .entry_t     (rw_entry_t),
+      .COUNT       (RW_COUNT),
+      .ENTRIES     (rw_table()),
+      .BANKS       (NUM_PROFILE),
+      .BANK_COUNT  (LOOP_RW_COUNT),
+      .BANK_ENTRIES(loop_table()),
+      .BANK_BASE   (LOOP_PROFILE_BASE),
+      .BANK_STRIDE (LOOP_PROFILE_STRIDE)
   ) u_file (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -258,15 +197,8 @@ module lmk_csr_units
       .q_o     (file_q)
   );
 
-  assign rw_q = file_q[RW_COUNT-1:0];
-
-  always_comb begin
-    for (int profile = 0; profile < NUM_PROFILE; profile++) begin
-      for (int index = 0; index < LOOP_RW_COUNT; index++) begin
-        loop_q[profile][index] = file_q[loop_index(profile, loop_reg_e'(index))];
-      end
-    end
-  end
+  assign rw_q   = file_q[RW_COUNT-1:0];
+  assign loop_q = file_q[FileCount-1:RW_COUNT];
 
   // The length limit is checked after the byte lanes are merged, and no other register needs the
   // merged contents
