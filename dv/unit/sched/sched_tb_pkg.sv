@@ -563,6 +563,22 @@ package sched_tb_pkg;
       return 1;
     endfunction
 
+    // A slot armed by the host or by a clone starts a new generation with no commit pending
+    function void arm(int s);
+      ctx_param_t p = ctx_param_t'(mem[s][0]);
+      generation[s]++;
+      req_rate[s] = 0;
+      req_mode[s] = 0;
+      mir_rate[s] = 0;
+      mir_mode[s] = 0;
+      copy_rate[s] = 0;
+      copy_mode[s] = 0;
+      hw_rate[s] = p.rate_hw;
+      hw_mode[s] = p.mode_hw;
+      state[s] = SLOT_ARMED;
+      dis[s] = 0;
+    endfunction
+
     function void predict_host(host_op op);
       slot_req_t r = op.req;
       int s = r.slot;
@@ -605,18 +621,7 @@ package sched_tb_pkg;
               if (dbl || !arm_valid(s)) begin
                 refuse = 1;
               end else begin
-                ctx_param_t p = ctx_param_t'(mem[s][0]);
-                generation[s]++;
-                req_rate[s] = 0;
-                req_mode[s] = 0;
-                mir_rate[s] = 0;
-                mir_mode[s] = 0;
-                copy_rate[s] = 0;
-                copy_mode[s] = 0;
-                hw_rate[s] = p.rate_hw;
-                hw_mode[s] = p.mode_hw;
-                state[s] = SLOT_ARMED;
-                dis[s] = 0;
+                arm(s);
               end
             end
           end
@@ -938,7 +943,6 @@ package sched_tb_pkg;
     // The design arms the target on the edge that raises clone_end_o
     function void clone_arm_target();
       int t = clone_cur.target;
-      ctx_param_t p = ctx_param_t'(clone_words[0]);
       int latency = now - clone_capture_cycle;
       if (latency > clone_latency_max) clone_latency_max = latency;
       if (!at_rest(t)) begin
@@ -952,17 +956,7 @@ package sched_tb_pkg;
         mem[t][w]  = clone_words[w];
         flip[t][w] = '0;
       end
-      generation[t]++;
-      req_rate[t] = 0;
-      req_mode[t] = 0;
-      mir_rate[t] = 0;
-      mir_mode[t] = 0;
-      copy_rate[t] = 0;
-      copy_mode[t] = 0;
-      hw_rate[t] = p.rate_hw;
-      hw_mode[t] = p.mode_hw;
-      state[t] = SLOT_ARMED;
-      dis[t] = 0;
+      arm(t);
       clone_event_cycle[t] = now;
       expect_eq("clone_event.source", vif.clone_event.source, clone_cur.source);
       expect_eq("clone_event.target", vif.clone_event.target, t);
@@ -1643,12 +1637,17 @@ package sched_tb_pkg;
       return c;
     endfunction
 
-    // Starts a clone and waits for its end
-    task automatic clone(clone_req_t c, clone_status_t want, string what);
-      int n = 0;
+    // Hands a clone to the driver and waits until the unit takes it
+    task automatic start_clone(clone_req_t c);
       clone_next = c;
       clone_next_valid = 1;
       while (clone_next_valid) @(negedge vif.clk_i);
+    endtask
+
+    // Starts a clone and waits for its end
+    task automatic clone(clone_req_t c, clone_status_t want, string what);
+      int n = 0;
+      start_clone(c);
       while (clone_phase != CLONE_IDLE && n < 8 * ROUND) begin
         @(negedge vif.clk_i);
         n++;
@@ -1656,6 +1655,24 @@ package sched_tb_pkg;
       @(negedge vif.clk_i);
       if (clone_phase != CLONE_IDLE) fail({what, ": clone never ended"});
       expect_eq({what, ": clone outcome"}, clone_flags, want);
+    endtask
+
+    // The source's next three stores stay pending, so a clone of it waits for its capture
+    task automatic postpone_capture(int source);
+      store_override_t o;
+      after_store(source);
+      for (int n = 0; n < 3; n++) begin
+        o = source_words(5, $urandom, 32'h0100_0000);
+        o.pending = 1;
+        overrides[source].push_back(o);
+      end
+    endtask
+
+    // A clone whose source stops before the capture ends aborted
+    task automatic expect_abort(int source, string what);
+      for (int n = 0; n < 8 && clone_phase != CLONE_IDLE; n++) @(negedge vif.clk_i);
+      expect_eq(what, clone_flags, 4'b0010);
+      overrides[source].delete();
     endtask
 
     // Words of a slot in the banks, compared with the model
@@ -1917,29 +1934,17 @@ package sched_tb_pkg;
       simple_op(SLOT_OP_DISABLE, target);
       wait_state(target, SLOT_IDLE);
       setup_slot(target, good_param(target, BAND_GLO, 6), good_ctrl());
-      after_store(glo_source);
-      for (int n = 0; n < 3; n++) begin
-        o = source_words(5, $urandom, 32'h0100_0000);
-        o.pending = 1;
-        overrides[glo_source].push_back(o);
-      end
-      c = clone_request(glo_source, target);
-      clone_next = c;
-      clone_next_valid = 1;
-      while (clone_next_valid) @(negedge vif.clk_i);
+      postpone_capture(glo_source);
+      start_clone(clone_request(glo_source, target));
       cycles(4);
       simple_op(SLOT_OP_ARM, target, 1);
-      clone_next = clone_request(gps_source, target);
-      clone_next_valid = 1;
-      while (clone_next_valid) @(negedge vif.clk_i);
+      start_clone(clone_request(gps_source, target));
       expect_eq("second start ignored", clone_cur.source, glo_source);
 
       // the source stops before the capture
       simple_op(SLOT_OP_DISABLE, glo_source);
       wait_state(glo_source, SLOT_IDLE);
-      for (int n = 0; n < 8 && clone_phase != CLONE_IDLE; n++) @(negedge vif.clk_i);
-      expect_eq("disabled source aborts", clone_flags, 4'b0010);
-      overrides[glo_source].delete();
+      expect_abort(glo_source, "disabled source aborts");
 
       // a faulted target is busy until its fault record is written
       report_phase = (target / NUM_ENGINE + NUM_PHASE - 1) % NUM_PHASE;
@@ -1952,21 +1957,11 @@ package sched_tb_pkg;
       while (report[target]) @(negedge vif.clk_i);
 
       // the source faults before the capture
-      after_store(gps_source);
-      for (int n = 0; n < 3; n++) begin
-        o = source_words(5, $urandom, 32'h0100_0000);
-        o.pending = 1;
-        overrides[gps_source].push_back(o);
-      end
-      c = clone_request(gps_source, target);
-      clone_next = c;
-      clone_next_valid = 1;
-      while (clone_next_valid) @(negedge vif.clk_i);
+      postpone_capture(gps_source);
+      start_clone(clone_request(gps_source, target));
       inject(gps_source, CTX_RATE_A, 2);
       wait_state(gps_source, SLOT_FAULTED);
-      for (int n = 0; n < 8 && clone_phase != CLONE_IDLE; n++) @(negedge vif.clk_i);
-      expect_eq("faulted source aborts", clone_flags, 4'b0010);
-      overrides[gps_source].delete();
+      expect_abort(gps_source, "faulted source aborts");
       while (report[gps_source]) @(negedge vif.clk_i);
       arm_owned(gps_source, BAND_GPS, 0, 1);
       wait_state(gps_source, SLOT_RUNNING);
