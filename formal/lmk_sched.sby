@@ -14,6 +14,7 @@ prep -top lmk_sched_formal
 
 [files]
 ../rtl/include/lmk_assert.svh
+lmk_sched_round.svh
 ../rtl/pkg/lmk_pkg.sv
 ../rtl/pkg/lmk_ctx_pkg.sv
 ../rtl/pkg/lmk_cfg_pkg.sv
