@@ -1,6 +1,7 @@
-// Unit hookup of lmk_loop and the scheduler's answer to its commits, shared by the loop benches.
-// The including bench defines fail(), refuse_commit(), response_delay() and commit_taken(), and
-// calls answer_response() and answer_accept() once per rising edge in that order.
+// Unit hookup of lmk_loop, the scheduler's answer to its commits and the register read, shared
+// by the loop benches. The including bench defines fail(), refuse_commit(), response_delay() and
+// commit_taken(), and calls answer_response() and answer_accept() once per rising edge in that
+// order.
 
   logic clk;
   logic rst_n;
@@ -85,4 +86,21 @@
     @(negedge clk);
     dump = '0;
     dump_take = 1'b0;
+  endtask
+
+  // REGISTER READ
+  // One read of a slot's loop word, failed when the unit answers with an error.
+  task automatic read_word(input int unsigned slot, input int unsigned word, output logic [31:0] data);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.slot  = SLOT_W'(slot);
+    reg_req.word  = 4'(word);
+    reg_req.write = 1'b0;
+    reg_req.wdata = '0;
+    do @(posedge clk); while (!reg_ready);
+    @(negedge clk);
+    reg_req = '0;
+    while (!reg_rsp.valid) @(posedge clk);
+    data = reg_rsp.rdata;
+    if (reg_rsp.error) fail($sformatf("read of slot %0d word %0d answered an error", slot, word));
   endtask

@@ -10,5 +10,7 @@ rtl/loop/lmk_loop_filter.sv
 rtl/loop/lmk_loop_disc.sv
 rtl/loop/lmk_loop_core.sv
 rtl/loop/lmk_loop.sv
++incdir+dv/model
+dv/model/lmk_model_pkg.sv
 dv/unit/loop_closed/loop_closed_pkg.sv
 dv/unit/loop_closed/tb_loop_closed.sv

@@ -71,9 +71,44 @@ module tb_loop_closed;
   endfunction
 
   // ENGINES
-  // The shared model of the engines and the scheduler elaborates in Verilator, but it advances on
-  // the whole design's front-end strobes and engine rounds, so the bench keeps its own engine.
+  // The shared model runs beside the bench's engine while a run is compared, and is null otherwise.
   slot_engine      engines[NUM_SLOT];
+  engine_model     model;
+  int unsigned     compared_dumps = 0;
+  int unsigned     compared_latches = 0;
+  int unsigned     engine_differences = 0;
+
+  function automatic void engine_differ(string text);
+    engine_differences++;
+    if (engine_differences <= 5) fail($sformatf("engine and shared model differ: %s", text));
+  endfunction
+
+  function automatic void compare_dumps(dump_t own[$], dump_t shared[$]);
+    if (own.size() != shared.size()) begin
+      engine_differ($sformatf("%0d dumps against %0d", own.size(), shared.size()));
+      return;
+    end
+    foreach (own[d]) begin
+      compared_dumps++;
+      if (own[d] != shared[d])
+        engine_differ($sformatf("slot %0d epoch %0d dump %h against %h", own[d].slot, own[d].epoch, own[d], shared[d]));
+    end
+  endfunction
+
+  function automatic void compare_latches(latch_rec_t own[$], latch_rec_t shared[$]);
+    if (own.size() != shared.size()) begin
+      engine_differ($sformatf("%0d latches against %0d", own.size(), shared.size()));
+      return;
+    end
+    foreach (own[l]) begin
+      compared_latches++;
+      if (own[l] != shared[l])
+        engine_differ($sformatf("latch at band sample %0d: epoch %0d chip %0d frac %h ms %0d carrier %h against sample %0d epoch %0d chip %0d frac %h ms %0d carrier %h",
+                                own[l].sample, own[l].epoch, own[l].chip, own[l].frac, own[l].ms_in_bit, own[l].carr,
+                                shared[l].sample, shared[l].epoch, shared[l].chip, shared[l].frac, shared[l].ms_in_bit,
+                                shared[l].carr));
+    end
+  endfunction
 
   // COMMIT PORT AND MONITORS
   // Ready is random, and every commit taken is answered four to six cycles later, as the
@@ -102,6 +137,9 @@ module tb_loop_closed;
   function automatic bit refuse_commit(rate_commit_t c);
     bit ok = 0;
     if (engines[c.slot] != null) ok = engines[c.slot].take_commit(c);
+    if (model != null && model.take_rate(c) != ok)
+      engine_differ($sformatf("commit of slot %0d generation %0d %s by the engine only", c.slot, c.generation,
+                              ok ? "taken" : "refused"));
     if (!ok) begin
       refusals++;
       fail($sformatf("commit of slot %0d generation %0d refused by the scheduler rules", c.slot,
@@ -209,6 +247,7 @@ module tb_loop_closed;
     drops = 0;
     last_rsp_cycle = 0;
     foreach (engines[s]) engines[s] = null;
+    model = null;
     wait (init_done);
     @(negedge clk);
   endtask
@@ -221,20 +260,6 @@ module tb_loop_closed;
       wait_cycles++;
     end
     if (outstanding > 0) fail($sformatf("%0d dumps without a commit after %0d cycles", outstanding, wait_cycles));
-  endtask
-
-  task automatic read_word(input int unsigned slot, input int unsigned word, output logic [31:0] data);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.slot = SLOT_W'(slot);
-    reg_req.word = 4'(word);
-    reg_req.write = 1'b0;
-    reg_req.wdata = '0;
-    do @(posedge clk); while (!reg_ready);
-    @(negedge clk);
-    reg_req = '0;
-    while (!reg_rsp.valid) @(posedge clk);
-    data = reg_rsp.rdata;
   endtask
 
   // TRACKING RUN
@@ -256,6 +281,7 @@ module tb_loop_closed;
     int unsigned cn0_from_ms;   // start of the C/N0 readings, 0 for none
     int unsigned int_len;       // ms after the switch
     int          fdma;          // GLONASS channel, below -8 for random
+    int unsigned compare_ms;    // engines compared up to here
   } run_cfg_t;
 
   typedef struct {
@@ -293,6 +319,9 @@ module tb_loop_closed;
     int unsigned     slot;
     iq_t             samples[BLOCK_LEN];
     dump_t           dumps[$];
+    dump_t           shared_dumps[$];
+    latch_rec_t      shared_latches[$];
+    bit              comparing;
     longint          blocks;
     bit              switched = 0;
     stat             phase = new();
@@ -306,6 +335,9 @@ module tb_loop_closed;
     int unsigned     window_latches;
     int unsigned     lost_at_window = 0;
     real             carr_hz;
+    real             arm_chips;
+    real             arm_cycles;
+    real             arm_code_hz;
     real             unlocked_since = -1.0;
     logic [31:0]     last_word = '0;
     bit              in_window = 0;
@@ -333,11 +365,19 @@ module tb_loop_closed;
     eng = new(slot, rc.band, sig.prn, sig.fdma);
     engines[slot] = eng;
     carr_hz = sig.carrier_hz(0.0) + rc.freq_error * arm_sign(rc.sign);
-    eng.arm(sig.code_chips(0.0) + rc.code_error * arm_sign(rc.sign),
-            sig.carrier_cycles(0.0) + rc.phase_error * arm_sign(0),
-            carr_hz, sig.chip_rate * (1.0 + (carr_hz - sig.offset) / sig.carrier), sig.rate, 1, 0);
+    arm_chips = sig.code_chips(0.0) + rc.code_error * arm_sign(rc.sign);
+    arm_cycles = sig.carrier_cycles(0.0) + rc.phase_error * arm_sign(0);
+    arm_code_hz = sig.chip_rate * (1.0 + (carr_hz - sig.offset) / sig.carrier);
+    eng.arm(arm_chips, arm_cycles, carr_hz, arm_code_hz, sig.rate, 1, 0);
     eng.tic_period = longint'(sig.rate / 1000.0);
     eng.tic_offset = $urandom_range(int'(eng.tic_period) - 1);
+    comparing = rc.compare_ms > 0;
+    if (comparing) begin
+      model = new();
+      if (!model.arm(slot, rc.band, sig.prn, sig.fdma, arm_chips, arm_cycles, carr_hz, arm_code_hz, sig.rate, 1, 0))
+        fail($sformatf("arm of slot %0d refused by the shared model", slot));
+      model.set_tic(slot, eng.tic_period, eng.tic_offset);
+    end
     res = '{default: 0};
 
     blocks = longint'(rc.total_ms * 1.0e-3 * sig.rate / BLOCK_LEN);
@@ -358,12 +398,26 @@ module tb_loop_closed;
         m.wipe = rc.band == BAND_GLO;
         m.profile = rc.int_len >= 20 ? 3 : (rc.int_len >= 10 ? 2 : 1);
         eng.take_mode(m);
+        if (comparing) model.take_mode(slot, m);
         switched = 1;
       end
 
       sig.block(b, samples);
       dumps.delete();
       eng.run_block(b, samples, dumps);
+      if (comparing && t >= rc.compare_ms * 1.0e-3) begin
+        comparing = 0;
+        model = null;
+      end
+      if (comparing) begin
+        shared_dumps.delete();
+        shared_latches.delete();
+        model.load(rc.band, b, samples);
+        model.run(slot, b, shared_dumps, shared_latches);
+        model.next_round();
+        compare_dumps(dumps, shared_dumps);
+        compare_latches(eng.latches, shared_latches);
+      end
       foreach (dumps[d]) send(dumps[d]);
       if (dumps.size() > 0) begin
         drain();
@@ -593,6 +647,7 @@ module tb_loop_closed;
     rc.fdma = -99;
     rc.cn0_from_ms = 0;
     rc.int_len = 5;
+    rc.compare_ms = compare_ms;
     return rc;
   endfunction
 
@@ -602,6 +657,7 @@ module tb_loop_closed;
   int          system_only;   // 0 GPS, 1 GLONASS, -1 both
   int unsigned seeds_given;
   string       only;
+  int unsigned compare_ms;    // every run compared up to here, 0 for the default
 
   function automatic bit want(string name);
     return only == "" || only == name;
@@ -631,6 +687,7 @@ module tb_loop_closed;
     if (!$value$plusargs("SYSTEM=%d", system_only)) system_only = -1;
     if (!$value$plusargs("SEEDS=%d", seeds_given)) seeds_given = 0;
     if (!$value$plusargs("ONLY=%s", only)) only = "";
+    if (!$value$plusargs("COMPARE_MS=%d", compare_ms)) compare_ms = 0;
 
     // NOISELESS TRANSMISSION TIME
     if (want("noiseless")) begin
@@ -682,6 +739,7 @@ module tb_loop_closed;
           rc.time_ms = 200;
           rc.freq_error = 5.0;
           rc.phase_error = 0.05;
+          if (compare_ms == 0) rc.compare_ms = rc.total_ms;
           run_track(rc, seed0 * 1000 + 200 + n, res);
           if (res.time_sigma > worst) worst = res.time_sigma;
           pooled += res.time_rms * res.time_rms;
@@ -847,6 +905,14 @@ module tb_loop_closed;
 
     // QUEUE AND CYCLES PER DUMP
     if (want("queue")) run_queue(full ? 100 : 20, seed0);
+
+    // ENGINES AGAINST THE SHARED MODEL
+    // The 45 dB-Hz runs are compared in full, and +COMPARE_MS compares the start of every run.
+    if (compare_ms > 0 || want("sigma")) begin
+      $display("FIGURE engine against the shared model: %0d dumps and %0d latches compared, %0d differences",
+               compared_dumps, compared_latches, engine_differences);
+      if (compared_dumps == 0 || compared_latches == 0) fail("no dump or latch compared with the shared model");
+    end
 
     if (errors == 0) $display("TEST PASSED: unit_loop_closed");
     else $fatal(1, "unit_loop_closed failed with %0d errors", errors);

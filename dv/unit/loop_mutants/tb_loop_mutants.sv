@@ -45,22 +45,6 @@ module tb_loop_mutants;
     if (rst_n && lock_lost) lost_pulses++;
   end
 
-  // DRIVERS
-  task automatic read_word(input int slot, input int word, output logic [31:0] rdata);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.slot  = SLOT_W'(slot);
-    reg_req.word  = 4'(word);
-    reg_req.write = 1'b0;
-    reg_req.wdata = '0;
-    do @(posedge clk); while (!reg_ready);
-    @(negedge clk);
-    reg_req = '0;
-    while (!reg_rsp.valid) @(posedge clk);
-    rdata = reg_rsp.rdata;
-    if (reg_rsp.error) fail($sformatf("read of slot %0d word %0d answered an error", slot, word));
-  endtask
-
   // A strong prompt on the I rail alone, 1 ms integrations on the given epoch
   function automatic dump_t clean_dump(input int slot, input int generation, input int epoch);
     dump_t d;
