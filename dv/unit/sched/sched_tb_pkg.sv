@@ -713,26 +713,21 @@ package sched_tb_pkg;
           || (vif.mode_rsp.valid && vif.mode_rsp.refused);
       expect_eq("commit_refused_o", vif.commit_refused, refused_rsp);
       if (vif.commit_refused) hw_refused_pulses++;
-      if (vif.rate_rsp.valid) begin
-        if (rate_cur == null || !rate_accepted) fail("rate response without a commit");
-        else begin
-          rate_cur.rsp = vif.rate_rsp;
-          rate_cur.rsp_cycle = rcycle;
-          predict_hw(rate_cur);
-          rate_cur.done = 1;
-          rate_cur = null;
-        end
+      if (vif.rate_rsp.valid) rate_cur = answer_hw(rate_cur, rate_accepted, vif.rate_rsp, "rate");
+      if (vif.mode_rsp.valid) mode_cur = answer_hw(mode_cur, mode_accepted, vif.mode_rsp, "mode");
+    endfunction
+
+    // Ends the commit in flight on one channel, which then has none
+    function hw_op answer_hw(hw_op cur, bit accepted, commit_rsp_t rsp, string channel);
+      if (cur == null || !accepted) begin
+        fail({channel, " response without a commit"});
+        return cur;
       end
-      if (vif.mode_rsp.valid) begin
-        if (mode_cur == null || !mode_accepted) fail("mode response without a commit");
-        else begin
-          mode_cur.rsp = vif.mode_rsp;
-          mode_cur.rsp_cycle = rcycle;
-          predict_hw(mode_cur);
-          mode_cur.done = 1;
-          mode_cur = null;
-        end
-      end
+      cur.rsp = rsp;
+      cur.rsp_cycle = rcycle;
+      predict_hw(cur);
+      cur.done = 1;
+      return null;
     endfunction
 
     function void predict_hw(hw_op op);
@@ -1282,13 +1277,19 @@ package sched_tb_pkg;
         hits[op.rsp_cycle]++;
         attempt++;
       end
-      foreach (hits[c])
-        $display("copy cutoff: %0d commits answered on round cycle %0d", hits[c], c);
-      if (!hits.exists(COPY_CYCLE - 1) || !hits.exists(COPY_CYCLE)) begin
-        fail("copy cutoff test missed cycle 189 or 190");
-      end
+      check_cutoff(hits, "copy cutoff", "");
       cycles(3 * ROUND);
     endtask
+
+    // Commits answered on both sides of the copy cycle
+    function void check_cutoff(int hits[int], string test, string kind);
+      foreach (hits[c]) begin
+        $display("%s: %0d%s commits answered on round cycle %0d", test, hits[c], kind, c);
+      end
+      if (!hits.exists(COPY_CYCLE - 1) || !hits.exists(COPY_CYCLE)) begin
+        fail({test, " test missed cycle 189 or 190"});
+      end
+    endfunction
 
     task automatic test_single_error();
       int c0;
@@ -1788,11 +1789,7 @@ package sched_tb_pkg;
         hits[rate_op.rsp_cycle]++;
         attempt++;
       end
-      foreach (hits[c])
-        $display("hardware copy cutoff: %0d rate commits answered on round cycle %0d", hits[c], c);
-      if (!hits.exists(COPY_CYCLE - 1) || !hits.exists(COPY_CYCLE)) begin
-        fail("hardware copy cutoff test missed cycle 189 or 190");
-      end
+      check_cutoff(hits, "hardware copy cutoff", " rate");
       cycles(3 * ROUND);
       foreach (slots[i]) begin
         simple_op(SLOT_OP_DISABLE, slots[i]);
