@@ -19,13 +19,33 @@ if [ ! -e "${proofs[0]}" ]; then
   exit 1
 fi
 
+jobs=${LMK_JOBS:-$(nproc)}
+[ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
+
+prove() {
+  local proof=$1
+  local name=${proof%.sby}
+  local start
+  start=$(date +%s)
+  sby -f -d "$build/$name" "$proof" >"$build/$name.log" 2>&1
+  echo $(( $(date +%s) - start )) >"$build/$name.seconds"
+}
+
+# The proofs run side by side, and their lines follow in the order of the list.
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  rm -f "$build/${proof%.sby}.seconds"
+  prove "$proof" &
+done
+wait
+
 passed=0
 failed=0
 for proof in "${proofs[@]}"; do
   name=${proof%.sby}
-  start=$(date +%s)
-  sby -f -d "$build/$name" "$proof" >"$build/$name.log" 2>&1
-  seconds=$(( $(date +%s) - start ))
+  seconds=$(cat "$build/$name.seconds" 2>/dev/null || echo 0)
   # The status file holds PASS only when every property is proved or held to the stated depth.
   status=$(head -n 1 "$build/$name/status" 2>/dev/null | cut -d' ' -f1)
   if [ "$status" = "PASS" ]; then
