@@ -654,12 +654,18 @@ def run(args):
     os.makedirs(work, exist_ok=True)
 
     # unmutated copy first, so a kill means the mutant and nothing else
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        folder = os.path.join(work, "baseline")
+    def base(test):
+        folder = os.path.join(work, "baseline", test.replace(":", "_"))
         copy_tree(folder)
-        baseline[test], elapsed = run_test(folder, test, args.timeout)
-        print(f"baseline {test}: {baseline[test]} ({elapsed:.0f} s)", flush=True)
+        return run_test(folder, test, args.timeout)
+
+    shutil.rmtree(os.path.join(work, "baseline"), ignore_errors=True)
+    baseline = {}
+    tests = sorted({row["test"] for row in rows})
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, (outcome, elapsed) in zip(tests, pool.map(base, tests)):
+            baseline[test] = outcome
+            print(f"baseline {test}: {outcome} ({elapsed:.0f} s)", flush=True)
 
     def one(row):
         folder = os.path.join(work, row["id"])
@@ -715,7 +721,7 @@ def main():
     run_parser.add_argument("--id", nargs="+", action="extend", default=[])
     run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
     run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed mutants")
-    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("LMK_JOBS", max(1, (os.cpu_count() or 2) // 2))),
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("LMK_JOBS", len(os.sched_getaffinity(0)))),
                             help="mutants run side by side")
     args = parser.parse_args()
     ROOT = os.path.abspath(args.root)
