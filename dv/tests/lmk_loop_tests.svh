@@ -783,15 +783,19 @@ class lmk_loop_tests;
 
   // LOSS OF THE SIGNAL UNDER A LOCKED SLOT
   // A GPS slot on the hardware loops locks at 45 dB-Hz, and then the satellite's signal is switched
-  // off. At 1 ms the slot runs a pull-in profile. At 20 ms it is armed into a 20 ms profile with the
-  // partial on the bit edge, so the split-bit combining keeps every bit's energy. Every record is
-  // compared with the model, and so are the loop words after every dump from the switch on. The
-  // words must also follow the loss rules by themselves: the timer adds the length of every dump
-  // without lock, and the lost flag, the sticky LOST bit and interrupt bit LOCK rise on the dump at
-  // which it reaches LOSS_TIME. Phase lock and power lock must both drop. The full run keeps the
-  // worked LOCK THRESHOLD of 26 dB-Hz, which noise alone must read below, and a LOSS_TIME of
-  // 100 ms. The short run sets the threshold 1.5 dB below the reading at the switch and LOSS_TIME
-  // to one integration, so the loss comes within a few integrations.
+  // off. The satellite faces the slot's antenna, which then passes the full 45 dB-Hz. At 1 ms the
+  // slot runs a pull-in profile. At 20 ms it is armed into a 20 ms profile with the partial on the
+  // bit edge, so the split-bit combining keeps every bit's energy. Every record is compared with the
+  // model, and so are the loop words after every dump from the switch on. The words must also
+  // follow the loss rules by themselves: the timer adds the length of every dump without lock, and
+  // the lost flag, the sticky LOST bit and interrupt bit LOCK rise on the dump at which it reaches
+  // LOSS_TIME. Power lock must drop. The full run keeps the worked LOCK THRESHOLD of 26 dB-Hz,
+  // which noise alone must read below, and a LOSS_TIME of 100 ms, and phase lock must drop as well.
+  // The short run sets the threshold 1.5 dB below the reading at the switch and LOSS_TIME to one
+  // integration, so the loss comes within a few integrations. At 1 ms it also waits for phase lock
+  // to drop, but at 20 ms the phase-lock averages need about 94 dumps after the switch, which only
+  // the full run allows. Simulated duration up to 120 ms at 1 ms and 300 ms at 20 ms, and up to
+  // 400 ms and 3 s in the full runs.
   static task loop_signal_loss(lmk_env env, string name, int unsigned int_len, bit full);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
@@ -815,12 +819,15 @@ class lmk_loop_tests;
     bit [31:0] previous_epoch;
     int unsigned dumps_seen;
     int unsigned dumps_after = 0;
+    int unsigned dumps_printed = 0;
+    bit wait_phase = full || int_len == 1;
     int unsigned pulses;
 
     sat = bench.add_gps(6, 400.0, 1300.0);
     sat.cn0 = 45.0;
+    sat.azimuth = 0.0;
     if (full) run_ms = (int_len == 1) ? 400 : 3000;
-    else run_ms = (int_len == 1) ? 90 : 300;
+    else run_ms = (int_len == 1) ? 120 : 300;
     env.max_cycles = 64'(run_ms + 10) * 80_000;
     bench.setup();
     bench.standard_profiles();
@@ -828,7 +835,8 @@ class lmk_loop_tests;
     bench.profile(4, 32'h0F, long_profile, 16'd6656, 16'd500);
     start = bench.block_ahead(BAND_GPS, 8);
     arm = bench.offset_truth(0, 0, start, int_len, (int_len == 1) ? 5.0 : 0.0, (int_len == 1) ? 0.02 : 0.0);
-    if (int_len == 20) arm.partial = (20 - arm.epoch % 20) % 20;
+    // The first integration starts on the first epoch after the start block
+    if (int_len == 20) arm.partial = (20 - (arm.epoch + 1) % 20) % 20;
     arm.profile = profile_index;
     bench.arm_owned(slot, arm, 1'b1, 1'b0);
     $display("%s: slot %0d armed at epoch %0d, integration %0d ms, partial %0d", name, slot, arm.epoch, int_len,
@@ -843,6 +851,13 @@ class lmk_loop_tests;
       env.wait_cycles(4000);
       bench.model.advance(env.cycle());
       foreach (bench.model.loop.trace[t]) if (bench.model.loop.trace[t].slot == slot) dumps++;
+      if (dumps != dumps_printed && bench.loop_trace(slot, entry)) begin
+        lmk_loop_state_t state = bench.model.loop.state[slot];
+        dumps_printed = dumps;
+        $display("%s: dump %0d epoch %0d stage %0d eU %0d DF %0d DD %0d C/N0 %0.1f lock %0d%0d PI %0d PQ %0d PC %0d PD %0d V %0d",
+                 name, dumps, entry.epoch, entry.stage, entry.eu, entry.df, entry.dd, real'(entry.cn0) / 256.0,
+                 entry.phase_lock, entry.power_lock, state.pi, state.pq, state.pc, state.pd, state.v);
+      end
       if (dumps >= settle_dumps && bench.loop_trace(slot, entry) && entry.phase_lock && entry.power_lock &&
           entry.stage == LOOP_TRACK)
         break;
@@ -864,9 +879,9 @@ class lmk_loop_tests;
         // 1.5 dB is 384 in 2^-8 dB-Hz
         threshold = entry.cn0 - 384;
         loss_time = int_len;
-        if (int_len == 1) bench.profile(3, 32'h0A, pull_in, 16'(threshold), 16'(loss_time));
-        else bench.profile(4, 32'h0F, long_profile, 16'(threshold), 16'(loss_time));
       end
+      if (int_len == 1) bench.profile(3, 32'h0A, pull_in, 16'(threshold), 16'(loss_time));
+      else bench.profile(4, 32'h0F, long_profile, 16'(threshold), 16'(loss_time));
       $display("%s: locked with C/N0 %0.1f dB-Hz, threshold %0.1f dB-Hz, LOSS_TIME %0d ms", name,
                real'(entry.cn0) / 256.0, real'(threshold) / 256.0, loss_time);
     end
@@ -883,7 +898,7 @@ class lmk_loop_tests;
     bench.model.advance(env.cycle());
     dumps_seen = bench.model.expect_slot[slot].size();
     limit = start * 256 + 64'(run_ms) * 40_000;
-    while (env.fe.strobes < limit && dumps_after < ((int_len == 1) ? 2 : 1)) begin
+    while (env.fe.strobes < limit && dumps_after < 2) begin
       lmk_loop_trace_t entry;
       bit [31:0] value;
       bit [31:0] irq;
@@ -927,14 +942,15 @@ class lmk_loop_tests;
         $display("%s: loss declared on the dump of epoch %0d, %0.1f ms after the switch, phase lock %0d power lock %0d",
                  name, entry.epoch, real'(lost_strobe - off_strobe) / 40_000.0, value[0], value[1]);
       end
-      if (lost_strobe != 0 && power_strobe != 0 && phase_dropped) dumps_after++;
+      if (lost_strobe != 0 && power_strobe != 0 && (phase_dropped || !wait_phase)) dumps_after++;
       previous = value;
       previous_epoch = entry.epoch;
     end
     if (lost_strobe == 0)
       bench.fail($sformatf("no loss declared by %0d ms into the run, %0.1f ms after the switch", run_ms,
                            real'(env.fe.strobes - off_strobe) / 40_000.0));
-    if (!phase_dropped) bench.fail("phase lock still set after the switch");
+    if (wait_phase && !phase_dropped) bench.fail("phase lock still set after the switch");
+    if (!phase_dropped) $display("%s: phase lock still set at the end of the short run", name);
     if (power_strobe == 0)
       bench.fail($sformatf("power lock still set %0.1f ms after the switch", real'(env.fe.strobes - off_strobe) / 40_000.0));
     if (bench.model.loop.lock_lost_pulses != pulses + 1)
