@@ -550,10 +550,14 @@ Loss of lock is the lost flag.
 The phase-lock flag alone may drop during a dynamic transient that the loop rides out, because the Costas detector sees the error only within a quarter cycle while the ambiguity count keeps the cycle.
 A profile keeps lock across an event when the lost flag stays clear and the carrier slips no half cycle, so LOSS_TIME must be longer than the phase-lock dropout of the largest event the profile is meant for.
 For the dynamic profile a 10 g step gives a peak carrier error of 0.34 cycle and 260 ms without phase lock in the noiseless run of ``make test-one TEST=unit_loop``, with no slip.
-Its LOSS_TIME of 500 ms leaves margin above that dropout and still reports a real loss within half a second.
+Its LOSS_TIME of 500 ms leaves margin above that dropout and still reports a real loss half a second after the slot stops counting as locked.
 The worked LOCK THRESHOLD is 26 dB-Hz, written as 26 x 256 = 6656.
 It lies 9 dB below the 35 dB-Hz floor, which covers the 2 dB of the estimate and the spread of single readings, and the noise test requires power lock on at least 90 % of its readings at every level from 35 dB-Hz.
 Noise alone reads below it at every length, so a loss of the signal shows as a loss of power lock as well as of phase lock.
+
+The flags clear only as fast as the averages move, so the loss timer starts some dumps after the signal is lost.
+With noise alone PI and PQ tend to the same power, so at the steady weight phase lock clears about 15.5 ln(2 q / 3) dumps after the loss, for a slot that held C/N0 T = q.
+At 45 dB-Hz that is about 47 dumps at 1 ms (q = 32) and 94 dumps at 20 ms (q = 632), which take 1.9 s.
 
 Slot window registers
 ---------------------
