@@ -85,7 +85,7 @@ check_unit() {
     || { echo "reference failed, see $work/ref.log"; return 1; }
   [ -s "$in/ref.v" ] && [ -e "$in/ref.v.boxes" ] || { echo "no reference written"; return 1; }
 
-  [ $step = prepare ] && return 13
+  [ $step = prepare ] && return 3
   write_job "$top" "in/$top.v" check >"$work/job.yaml"
 
   status=0
@@ -154,7 +154,7 @@ for top in "$@"; do
     10) result=PASS ;;
     11) result=FAIL ;;
     12) result=UNDECIDED ;;
-    13) result=PREPARED ;;
+    3) result=PREPARED ;;
     1) result=ERROR ;;
     *) result=ERROR note="checker exit $((code - 10))" ;;
   esac
