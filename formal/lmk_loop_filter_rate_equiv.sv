@@ -31,7 +31,7 @@ module lmk_loop_filter_rate_equiv
   band_e                      band_q;
 
   always_ff @(posedge clk_i) begin
-    update_q <= active_i && at_cycle(cycle_i, 40);
+    update_q <= active_i && at_cycle(cycle_i, 41);
     freq_q   <= freq_out;
     band_q   <= band_i;
   end

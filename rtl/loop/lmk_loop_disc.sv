@@ -163,15 +163,16 @@ module lmk_loop_disc
         mul_a = MUL_W'({1'b0, pll_k_i[2]});
         mul_b = MUL_W'(pll_disc_q);
       end
+      // The second FLL gain goes first, because A needs its product a cycle before F needs the first.
       JOB_CYCLE_W'(31): begin
-        mul_a = MUL_W'({1'b0, fll_k_i[0]});
-        mul_b = MUL_W'(fll_disc_q);
-      end
-      JOB_CYCLE_W'(32): begin
         mul_a = MUL_W'({1'b0, fll_k_i[1]});
         mul_b = MUL_W'(fll_disc_q);
       end
-      JOB_CYCLE_W'(42): begin
+      JOB_CYCLE_W'(32): begin
+        mul_a = MUL_W'({1'b0, fll_k_i[0]});
+        mul_b = MUL_W'(fll_disc_q);
+      end
+      JOB_CYCLE_W'(43): begin
         mul_a = MUL_W'({1'b0, aid_ratio(band_i, fdma_i)});
         mul_b = MUL_W'(delta_i);
       end

@@ -29,7 +29,7 @@ module lmk_loop_filter
     output logic signed [    INTEG_W-1:0] freq_o,
     output logic signed [    INTEG_W-1:0] accel_o,
     output logic signed [     FRAC_W-1:0] carr_rate_o,
-    output logic signed [       FRAC_W:0] delta_o,        // multiplier operand on cycle 42
+    output logic signed [       FRAC_W:0] delta_o,        // multiplier operand on cycle 43
     output logic        [     FRAC_W-1:0] code_rate_o,
     output logic        [CODE_FRAC_W-1:0] code_frac_o,    // multiplier operand on cycle 67
     output logic        [  SAMPLES_W-1:0] samples_o,
@@ -43,20 +43,31 @@ module lmk_loop_filter
   localparam int unsigned AID_W = 40;
   localparam int unsigned TERM_W = 42;
   localparam int unsigned SAMPLES_PER_MS = 10000;
+  localparam int unsigned SUM_W = INTEG_W + 2;  // integrator sums
+  localparam int unsigned LOW_W = INTEG_W / 2;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
 
   logic signed [     STEP_W-1:0] step_q;
   logic signed [    INTEG_W-1:0] t2_q;
   logic signed [    INTEG_W-1:0] t3_q;
   logic signed [    INTEG_W-1:0] g1_q;
   logic signed [    INTEG_W-1:0] g2_q;
+  logic        [        LOW_W:0] freq_low_q;      // low half of the sum in progress with its carry
+  logic        [        LOW_W:0] accel_low_q;
+  logic        [      SUM_W-1:0] freq_t2_q;       // F + T2
+  logic        [      SUM_W-1:0] accel_t3_q;      // A + T3
   logic signed [    INTEG_W-1:0] accel_new_q;
   logic signed [   SCALED_W-1:0] accel_scaled_q;
   logic signed [    INTEG_W+1:0] freq_part_q;
+  logic        [        LOW_W:0] scaled_low_q;    // low half of F plus L A with its carry
   logic signed [    INTEG_W-1:0] freq_new_q;
   logic signed [     FRAC_W-1:0] carr_out_q;
   logic signed [       FRAC_W:0] delta_q;
+  logic signed [     FRAC_W-1:0] carr_base_q;     // rate that the carrier change is taken from
   logic signed [      AID_W-1:0] aid_term_q;
   logic signed [     TERM_W-1:0] dll_term_q;
+  logic        [     FRAC_W-1:0] code_base_q;     // code rate that the aiding is added to
+  logic signed [     CODE_W-1:0] code_aided_q;    // base code rate plus the carrier aiding
   logic signed [ CODE_INT_W-1:0] code_int_new_q;
   logic        [     FRAC_W-1:0] code_out_q;
   logic        [CODE_FRAC_W-1:0] code_frac_q;
@@ -68,6 +79,43 @@ module lmk_loop_filter
   function automatic logic signed [INTEG_W-1:0] scaled_term(input logic signed [PROD_W-1:0] value);
     return INTEG_W'(value >>> 16);
   endfunction
+
+  // HALF SUMS
+  // Every integrator sum adds its low halves in one cycle and its high halves with the carry in
+  // the next, because a 50-bit carry chain does not close at the clock in the whole design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LOW_W-1:0] low_half(input logic [SUM_W-1:0] value);
+    return value[LOW_W-1:0];
+  endfunction
+
+  function automatic logic [HIGH_W-1:0] high_half(input logic [SUM_W-1:0] value);
+    return value[SUM_W-1:LOW_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [LOW_W:0] low_sum(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b);
+    return (LOW_W + 1)'(low_half(a)) + (LOW_W + 1)'(low_half(b));
+  endfunction
+
+  function automatic logic [SUM_W-1:0] full_sum(input logic [SUM_W-1:0] a,
+                                                input logic [SUM_W-1:0] b,
+                                                input logic [LOW_W:0] low);
+    return {high_half(a) + high_half(b) + HIGH_W'(low[LOW_W]), low[LOW_W-1:0]};
+  endfunction
+
+  logic [SUM_W-1:0] freq_wide;
+  logic [SUM_W-1:0] accel_wide;
+  logic [SUM_W-1:0] t2_wide;
+  logic [SUM_W-1:0] t3_wide;
+  logic [SUM_W-1:0] g1_wide;
+  logic [SUM_W-1:0] g2_wide;
+
+  assign freq_wide = SUM_W'(freq_i);
+  assign accel_wide = SUM_W'(accel_i);
+  assign t2_wide = SUM_W'(t2_q);
+  assign t3_wide = SUM_W'(t3_q);
+  assign g1_wide = SUM_W'(g1_q);
+  assign g2_wide = SUM_W'(g2_q);
 
   // INTEGRATORS
   always_comb begin
@@ -98,23 +146,39 @@ module lmk_loop_filter
       end
       if (at_cycle(cycle_i, 29)) t2_q <= run_i ? scaled_term(product_i) : '0;
       if (at_cycle(cycle_i, 30)) t3_q <= (run_i && third_order_i) ? scaled_term(product_i) : '0;
-      if (at_cycle(cycle_i, 35)) g1_q <= (run_i && fll_i) ? scaled_term(product_i) : '0;
-      if (at_cycle(cycle_i, 36)) g2_q <= (run_i && fll_i) ? scaled_term(product_i) : '0;
+      if (at_cycle(cycle_i, 35)) g2_q <= (run_i && fll_i) ? scaled_term(product_i) : '0;
+      if (at_cycle(cycle_i, 36)) g1_q <= (run_i && fll_i) ? scaled_term(product_i) : '0;
+
+      // The integrators take T2 and T3 while the FLL products are on their way.
+      if (at_cycle(cycle_i, 30)) freq_low_q <= low_sum(freq_wide, t2_wide);
+      if (at_cycle(cycle_i, 31)) begin
+        freq_t2_q <= full_sum(freq_wide, t2_wide, freq_low_q);
+        accel_low_q <= low_sum(accel_wide, t3_wide);
+      end
+      if (at_cycle(cycle_i, 32)) accel_t3_q <= full_sum(accel_wide, t3_wide, accel_low_q);
+      if (at_cycle(cycle_i, 36)) accel_low_q <= low_sum(accel_t3_q, g2_wide);
       if (at_cycle(cycle_i, 37)) begin
-        accel_new_q <=
-            saturate_integ((INTEG_W + 2)'(accel_i) + (INTEG_W + 2)'(t3_q) + (INTEG_W + 2)'(g2_q));
+        accel_new_q <= saturate_integ(full_sum(accel_t3_q, g2_wide, accel_low_q));
+        freq_low_q <= low_sum(freq_t2_q, g1_wide);
       end
 
       // A is per ms, so F moves by the length times A.
       if (at_cycle(cycle_i, 38)) begin
         accel_scaled_q <= SCALED_W'(accel_new_q) * $signed({1'b0, length_i});
-        freq_part_q <= (INTEG_W + 2)'(freq_i) + (INTEG_W + 2)'(t2_q) + (INTEG_W + 2)'(g1_q);
+        freq_part_q <= full_sum(freq_t2_q, g1_wide, freq_low_q);
       end
       if (at_cycle(cycle_i, 39)) begin
+        scaled_low_q <= (LOW_W + 1)'(freq_part_q[LOW_W-1:0])
+                      + (LOW_W + 1)'(accel_scaled_q[LOW_W-1:0]);
+      end
+      if (at_cycle(cycle_i, 40)) begin
         logic signed [SCALED_W:0] sum;
         logic signed [SCALED_W:0] top;
         top = (SCALED_W + 1)'({1'b0, {(INTEG_W - 1) {1'b1}}});
-        sum = (SCALED_W + 1)'(freq_part_q) + (SCALED_W + 1)'(accel_scaled_q);
+        sum[SCALED_W:LOW_W] = (SCALED_W + 1 - LOW_W)'(freq_part_q >>> LOW_W)
+                            + (SCALED_W + 1 - LOW_W)'(accel_scaled_q >>> LOW_W)
+                            + (SCALED_W + 1 - LOW_W)'(scaled_low_q[LOW_W]);
+        sum[LOW_W-1:0] = scaled_low_q[LOW_W-1:0];
         if (sum > top) begin
           freq_new_q <= INTEG_W'(top);
         end else if (sum < -top - 1) begin
@@ -123,8 +187,9 @@ module lmk_loop_filter
           freq_new_q <= INTEG_W'(sum);
         end
       end
-      if (at_cycle(cycle_i, 40)) begin
+      if (at_cycle(cycle_i, 41)) begin
         logic signed [INTEG_W-1:0] rate;
+        carr_base_q <= $signed(init_i ? carr_rate_i : carr_ref_i);
         rate = freq_out >>> (16 + int'(band_i));
         if (rate > INTEG_W'(32'sh7fffffff)) begin
           carr_out_q <= 32'sh7fffffff;
@@ -134,13 +199,16 @@ module lmk_loop_filter
           carr_out_q <= FRAC_W'(rate);
         end
       end
-      if (at_cycle(cycle_i, 41)) begin
-        delta_q <= (FRAC_W + 1)'(carr_out_q) -
-            (FRAC_W + 1)'($signed(init_i ? carr_rate_i : carr_ref_i));
+      if (at_cycle(cycle_i, 42)) begin
+        delta_q <= (FRAC_W + 1)'(carr_out_q) - (FRAC_W + 1)'(carr_base_q);
       end
 
       // CODE RATE WITH 16 BITS BELOW THE NCO'S
-      if (at_cycle(cycle_i, 46)) aid_term_q <= AID_W'(product_i >>> 24);
+      if (at_cycle(cycle_i, 46)) code_base_q <= init_i ? code_rate_i : code_ref_i;
+      if (at_cycle(cycle_i, 47)) aid_term_q <= AID_W'(product_i >>> 24);
+      if (at_cycle(cycle_i, 48)) begin
+        code_aided_q <= (CODE_W'({1'b0, code_base_q}) <<< CODE_FRAC_W) + CODE_W'(aid_term_q);
+      end
       if (at_cycle(cycle_i, 65)) begin
         logic signed [CODE_INT_W+1:0] sum;
         sum = (CODE_INT_W + 2)'(code_int_i) + (CODE_INT_W + 2)'(product_i >>> (18 + int'(band_i)));
@@ -159,8 +227,7 @@ module lmk_loop_filter
       end
       if (at_cycle(cycle_i, 66)) begin
         logic signed [CODE_W-1:0] code;
-        code = (CODE_W'({1'b0, init_i ? code_rate_i : code_ref_i}) <<< CODE_FRAC_W)
-             + CODE_W'(aid_term_q) + CODE_W'(dll_term_q) + CODE_W'(code_int_new_q);
+        code = code_aided_q + CODE_W'(dll_term_q) + CODE_W'(code_int_new_q);
         if (code < 0) begin
           code_out_q  <= '0;
           code_frac_q <= '0;

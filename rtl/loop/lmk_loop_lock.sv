@@ -142,26 +142,32 @@ module lmk_loop_lock
   logic                       same_len;
   logic                       take_abs;
   logic                       flip;
-  logic signed [CHANGE_W-1:0] prompt_i_scaled;
-  logic signed [CHANGE_W-1:0] prompt_q_scaled;
-  logic signed [CHANGE_W-1:0] prev_i_scaled;
-  logic signed [CHANGE_W-1:0] prev_q_scaled;
+  logic signed [CHANGE_W-1:0] prompt_i_scaled_q;
+  logic signed [CHANGE_W-1:0] prompt_q_scaled_q;
+  logic signed [CHANGE_W-1:0] prev_i_scaled_q;
+  logic signed [CHANGE_W-1:0] prev_q_scaled_q;
 
   assign same_len = !init_i && (int_len_i == len_last_i);
   assign take_abs = (int_len_i >= LEN_W'(ABS_LEN)) || high_snr_i;
   assign flip = take_abs && dot_i[MUL_W-1];
-  assign prompt_i_scaled = CHANGE_W'(prompt_i_i) <<< prompt_shift_i;
-  assign prompt_q_scaled = CHANGE_W'(prompt_q_i) <<< prompt_shift_i;
-  assign prev_i_scaled = CHANGE_W'(prev_i_i) <<< shift_last_i;
-  assign prev_q_scaled = CHANGE_W'(prev_q_i) <<< shift_last_i;
 
+  // The terms are shifted a cycle ahead, because the previous values and their shift come from the
+  // far state register.
   always_ff @(posedge clk_i) begin
     if (active_i) begin
+      if (at_cycle(cycle_i, 12)) begin
+        prompt_i_scaled_q <= CHANGE_W'(prompt_i_i) <<< prompt_shift_i;
+        prompt_q_scaled_q <= CHANGE_W'(prompt_q_i) <<< prompt_shift_i;
+        prev_i_scaled_q <= CHANGE_W'(prev_i_i) <<< shift_last_i;
+        prev_q_scaled_q <= CHANGE_W'(prev_q_i) <<< shift_last_i;
+      end
       if (at_cycle(cycle_i, 13)) begin
         power_i_raw_q <= POWER_W'(product_i);
         corr_raw_q <= flip ? -(MUL_W + 1)'(dot_i) : (MUL_W + 1)'(dot_i);
-        change_i_q <= flip ? prompt_i_scaled + prev_i_scaled : prompt_i_scaled - prev_i_scaled;
-        change_q_q <= flip ? prompt_q_scaled + prev_q_scaled : prompt_q_scaled - prev_q_scaled;
+        change_i_q <= flip ? prompt_i_scaled_q + prev_i_scaled_q
+                           : prompt_i_scaled_q - prev_i_scaled_q;
+        change_q_q <= flip ? prompt_q_scaled_q + prev_q_scaled_q
+                           : prompt_q_scaled_q - prev_q_scaled_q;
       end
       if (at_cycle(cycle_i, 14)) power_q_raw_q <= POWER_W'(product_i);
       // The slot's averages are copied next to the subtractors first, because the state register
