@@ -16,6 +16,10 @@ Access types:
 * WO: write only. The write acts once and a read returns 0 with OKAY.
 * WC: any write clears the field, whatever the data.
 
+The Reset column gives each field's value after reset.
+For a read-only field it is the value that a read returns at the first access after reset, before any register is written or any slot is armed, as the rules of the unit that keeps the field give it.
+SAMPLE_LO, GPS_BLOCK and GLO_BLOCK count from reset, so their Reset column says counting, and their rule is given below their table.
+
 Bus protocol
 ------------
 
@@ -262,21 +266,21 @@ Global
      - RO
      - 0
      - INIT_DONE
-     -
+     - 1
      - context memory initialized
    * -
      -
      -
      - 1
      - REC_STOPPED
-     -
+     - 0
      - record writer stopped by an error response
    * -
      -
      -
      - 2
      - REC_IDLE
-     -
+     - 1
      - record writer has no burst outstanding
    * - 0x0010
      - IRQ_STATUS
@@ -342,6 +346,9 @@ A mismatch detected in the same cycle as the clear keeps the flag set.
 The four error counters are kept by the scheduler and saturate at 0xFFFF.
 The scheduler has no clear input, so the counters are cleared only by reset.
 Software takes differences between reads.
+
+STATUS reads 0x5 at the first access after reset.
+The slave takes no access before the context memory is initialized, and the record writer is then neither stopped nor has a burst outstanding.
 
 Digital front ends
 ~~~~~~~~~~~~~~~~~~
@@ -447,15 +454,18 @@ Antenna a (0 to 3) has its registers at 0x0100 + 0x40a plus the offset below.
      - RO
      - 17:0
      - COUNT
-     -
+     - 0
      - histogram bins of the last complete window
    * - 0x30
      - GAIN
      - RO
      - 5:0
      - VALUE
-     -
+     - 32
      - gain word in use
+
+The histogram bins read 0 until the first window ends, 2^(8 + WINDOW) master strobes after reset (65,536 at the reset value of WINDOW).
+GAIN reads 32 at the first access after reset, because MANUAL is set at reset and the gain takes the manual gain word one cycle after reset (front end section, AGC).
 
 Scheduler and staging
 ~~~~~~~~~~~~~~~~~~~~~
@@ -475,14 +485,14 @@ Scheduler and staging
      - RO
      - 15:0
      - INDEX
-     -
+     - counting
      - newest complete GPS block
    * - 0x0204
      - GLO_BLOCK
      - RO
      - 15:0
      - INDEX
-     -
+     - counting
      - newest complete GLONASS block
    * - 0x0208
      - SCRUB_CTRL
@@ -610,6 +620,10 @@ The commit sends the scheduler the shadow words below, and the scheduler writes 
      - MODE_TARGET
      - MODE_FIELDS, with bits 31:23 zero
 
+GPS_BLOCK and GLO_BLOCK read 0xFFFF (block -1) from reset until block 0 of their band completes, and then the newest complete block modulo 2^16.
+GPS block b is completed by input sample 256b + 259 and GLONASS block b by input sample 128b + 131 (front end section, Done timing).
+A read that executes in cycle e shows every block whose completing sample was strobed in cycle e - 10 or earlier, because the front end shows a block 9 cycles after that strobe and the scheduler's status follows one cycle later.
+
 Timebase
 ~~~~~~~~
 
@@ -628,7 +642,7 @@ Timebase
      - RO
      - 31:0
      -
-     -
+     - counting
      - input sample counter, low half
    * - 0x0304
      - SAMPLE_HI
@@ -677,14 +691,14 @@ Timebase
      - RO
      - 15:0
      - VALUE
-     -
+     - 0
      - number of the last TIC closed
    * - 0x031C
      - TIC_SKIPPED
      - RO
      - 15:0
      - COUNT
-     -
+     - 0
      - TICs skipped, saturating
    * - 0x0320
      - PPS_CTRL
@@ -754,18 +768,19 @@ Timebase
      - RO
      - 15:0
      - COUNT
-     -
+     - 0
      - events missed on input 0, saturating
    * - 0x0348
      - EVENT1_MISSED
      - RO
      - 15:0
      - COUNT
-     -
+     - 0
      - events missed on input 1, saturating
 
 A TIC sample must be a multiple of 4, so bits 1:0 of TIC_PERIOD and TIC_FIRST_LO are not stored and read 0.
 A write that would leave TIC_PERIOD below 40,000 (1 ms of input samples) answers SLVERR.
+SAMPLE_LO counts input samples from 0 at reset. A read that executes in a cycle returns the sample counter N of that cycle, which is the number of master strobes before it (timebase section, Sample counter).
 Reading SAMPLE_LO captures the upper half of the counter on the same cycle, so a read of SAMPLE_LO followed by SAMPLE_HI gives one consistent 64-bit value.
 
 Records
@@ -821,21 +836,21 @@ Records
      - RO
      - 15:0
      - VALUE
-     -
+     - 0
      - hardware write index
    * - 0x0414
      - REC_STATUS
      - RO
      - 0
      - STOPPED
-     -
+     - 0
      - writer stopped by an error response
    * -
      -
      -
      - 1
      - IDLE
-     -
+     - 1
      - no burst outstanding
    * - 0x0418
      - REC_COAL_COUNT
@@ -856,14 +871,14 @@ Records
      - RO
      - 31:0
      -
-     -
+     - 0
      - sequence number of the next record
    * - 0x0440 + 4t
      - REC_DROPS[t]
      - RO
      - 15:0
      - VALUE
-     -
+     - 0
      - records of type t (0 to 7) dropped, saturating
 
 A write that would leave REC_SIZE below 2 answers SLVERR.
@@ -949,28 +964,28 @@ Clone
      - RO
      - 0
      - BUSY
-     -
+     - 0
      - clone in progress
    * -
      -
      -
      - 1
      - DONE
-     -
+     - 0
      - last clone completed, held until the next start
    * -
      -
      -
      - 2
      - ABORTED
-     -
+     - 0
      - last clone aborted
    * -
      -
      -
      - 3
      - REJECTED
-     -
+     - 0
      - last start rejected
 
 CLONE_SLOTS to CLONE_MODE are passed to the scheduler as ``clone_req_t`` together with the start pulse, and CLONE_STATUS shows ``clone_status_t``.
@@ -1201,49 +1216,49 @@ Snapshot
      - RO
      - 31:0
      -
-     -
+     - 0
      - input sample of the first captured sample, low half
    * - 0x0914
      - SNAP_START_HI
      - RO
      - 31:0
      -
-     -
+     - 0
      - high half
    * - 0x0918
      - SNAP_PHASE
      - RO
      - 31:0
      -
-     -
+     - 0
      - resampler phase at the first captured sample
    * - 0x091C
      - SNAP_STATUS
      - RO
      - 0
      - BUSY
-     -
+     - 0
      - capture in progress
    * -
      -
      -
      - 1
      - DONE
-     -
+     - 0
      - last capture completed
    * -
      -
      -
      - 2
      - REJECTED
-     -
+     - 0
      - last start rejected
    * -
      -
      -
      - 3
      - COMPLETE
-     -
+     - 0
      - last capture ran to its full length, which a search needs
 
 A write that would leave SNAP_LENGTH above 65,536 answers SLVERR.
@@ -1337,56 +1352,56 @@ Search and results
      - RO
      - 0
      - BUSY
-     -
+     - 0
      - search in progress
    * -
      -
      -
      - 1
      - DONE
-     -
+     - 0
      - last search completed
    * -
      -
      -
      - 2
      - REJECTED
-     -
+     - 0
      - last start rejected
    * - 0x0B00 + 0x10k
      - ACQ_RESULT_POWER[k]
      - RO
      - 31:0
      -
-     -
+     - 0
      - power of the k-th strongest cell (k = 0 to 3)
    * - 0x0B04 + 0x10k
      - ACQ_RESULT_CELL[k]
      - RO
      - 15:0
      - LAG
-     -
+     - 0
      - lag of that cell in half chips
    * -
      -
      -
      - 23:16
      - BIN
-     -
+     - 0
      - signed Doppler bin of that cell
    * - 0x0B40
      - ACQ_NOISE_SUM
      - RO
      - 31:0
      -
-     -
+     - 0
      - noise floor sum
    * - 0x0B44
      - ACQ_NOISE_COUNT
      - RO
      - 31:0
      -
-     -
+     - 0
      - cells in the noise floor sum
 
 The results and the noise floor describe the last completed search.

@@ -53,6 +53,7 @@ endclass
 typedef class lmk_track_bench;
 typedef class lmk_acq_bench;
 typedef class lmk_loop_bench;
+typedef class lmk_loop_coeffs;
 `endif
 
 class lmk_sys_tests;
@@ -88,6 +89,8 @@ class lmk_sys_tests;
       "sys_reset_loop": sys_reset_loop(env);
       "sys_reset_clone": sys_reset_clone(env);
       "sys_tic_late_latch": sys_tic_late_latch(env);
+      "sys_tic_behind": sys_tic_behind(env);
+      "sys_reg_sticky": sys_reg_sticky(env);
 `endif
       default: found = 1'b0;
     endcase
@@ -504,6 +507,49 @@ class lmk_sys_tests;
     env.host.write(R_EVENT_CTRL, 32'h50);
   endtask
 
+  // COUNTING REGISTERS
+  // Cycle time of a cycle from the strobe log, negative before the first strobe
+  static function longint log_time(lmk_strobe_log log, longint unsigned cycle);
+    if (!log.seen) return -1;
+    return 2 * longint'(log.last_index) + (longint'(cycle) - longint'(log.last_cycle));
+  endfunction
+
+  // Value of SAMPLE_LO, GPS_BLOCK or GLO_BLOCK for a read that executes in the given cycle, by the
+  // rules of the register section. A block shows from the tenth cycle after the strobe of the input
+  // sample that completes it.
+  static function bit [31:0] counting_value(bit [15:0] addr, lmk_strobe_log log, longint unsigned cycle);
+    longint time_now = log_time(log, cycle);
+    longint time_shown = log_time(log, cycle - 10);
+    longint last = (time_shown < 0) ? -1 : time_shown / 2;
+    if (addr == R_SAMPLE_LO) return (time_now < 0) ? 0 : 32'((time_now + 1) / 2);
+    if (addr == R_GPS_BLOCK) return (last < 259) ? 32'hFFFF : 32'(16'((last - 259) / 256));
+    return (last < 131) ? 32'hFFFF : 32'(16'((last - 131) / 128));
+  endfunction
+
+  // Cycles from the strobe of the input sample that completes a block to the given cycle
+  static function longint since_completion(bit [15:0] addr, lmk_strobe_log log, longint block,
+                                           longint unsigned cycle);
+    longint sample = (addr == R_GPS_BLOCK) ? 256 * block + 259 : 128 * block + 131;
+    return log_time(log, cycle) - 2 * sample;
+  endfunction
+
+  static function string counting_name(bit [15:0] addr);
+    if (addr == R_SAMPLE_LO) return "SAMPLE_LO";
+    if (addr == R_GPS_BLOCK) return "GPS_BLOCK";
+    return "GLO_BLOCK";
+  endfunction
+
+  // Reads one counting register and returns the value read
+  static task check_counting(lmk_env env, lmk_strobe_log log, bit [15:0] addr, string what, output bit [31:0] data);
+    bit [1:0] resp;
+    bit [31:0] expected;
+    env.axil.read(addr, data, resp);
+    expected = counting_value(addr, log, env.axil.last_ar_cycle + 1);
+    lmk_check(resp == RESP_OKAY && data == expected,
+              $sformatf("%s%s read in cycle time %0d after reset gave %h resp %0d, expected %h", counting_name(addr),
+                        what, log_time(log, env.axil.last_ar_cycle + 1), data, resp, expected));
+  endtask
+
   // REGISTER TESTS
   static task sys_reg_reset(lmk_env env);
     lmk_reg_entry regs[$];
@@ -512,11 +558,55 @@ class lmk_sys_tests;
     bit [1:0] resp;
     bit [15:0] holes[$];
     bit [15:0] commands[3] = '{R_CLONE_CTRL, R_SNAP_CTRL, R_ACQ_CTRL};
+    bit [15:0] counting[3] = '{R_SAMPLE_LO, R_GPS_BLOCK, R_GLO_BLOCK};
+    bit [31:0] value;
+    bit [31:0] last_value[3];
+    int unsigned steps[3];
+    int unsigned reads;
+    longint shown_after[3];   // fewest cycles from a completion to a read that shows the block
+    longint hidden_after[3];  // most cycles from a completion to a read that does not
+    longint block;
+    longint unsigned executed;
+    lmk_strobe_log log;
 
     env.max_cycles = 400_000;
-    bring_up(env);
+    log = new();
+    env.fe.listeners.delete();
+    bring_up(env, log);
     start = env.cycle();
     register_table(regs);
+
+    // Counting registers from the first access until GPS block 2 and GLONASS block 5 show, read
+    // back to back so that the reads fall within a few cycles of each completion
+    last_value = '{0, 32'hFFFF, 32'hFFFF};
+    steps = '{0, 0, 0};
+    reads = 0;
+    shown_after = '{0, 1000, 1000};
+    hidden_after = '{0, -1, -1};
+    while (log_time(log, env.cycle()) < 2 * 850) begin
+      for (int k = 0; k < 3; k++) begin
+        check_counting(env, log, counting[k], "", value);
+        if (value != last_value[k]) steps[k]++;
+        last_value[k] = value;
+        reads++;
+        if (k > 0) begin
+          block = (value == 32'hFFFF) ? -1 : longint'(value);
+          executed = env.axil.last_ar_cycle + 1;
+          if (block >= 0 && since_completion(counting[k], log, block, executed) < shown_after[k])
+            shown_after[k] = since_completion(counting[k], log, block, executed);
+          if (since_completion(counting[k], log, block + 1, executed) > hidden_after[k])
+            hidden_after[k] = since_completion(counting[k], log, block + 1, executed);
+        end
+        env.wait_cycles($urandom_range(3));
+      end
+    end
+    $display("counting registers: blocks first seen %0d (GPS) and %0d (GLONASS) cycles after the completing strobe, not yet seen %0d and %0d cycles after it",
+             shown_after[1], shown_after[2], hidden_after[1], hidden_after[2]);
+    lmk_check(last_value[1] == 2 && last_value[2] == 5 && steps[1] == 3 && steps[2] == 6,
+              $sformatf("counting registers end at GPS block %0d after %0d steps, GLONASS block %0d after %0d",
+                        last_value[1], steps[1], last_value[2], steps[2]));
+    $display("counting registers: %0d reads, SAMPLE_LO stepped %0d times, GPS_BLOCK %0d, GLO_BLOCK %0d", reads,
+             steps[0], steps[1], steps[2]);
 
     // Reset values
     foreach (regs[k]) begin
@@ -526,6 +616,7 @@ class lmk_sys_tests;
         lmk_check(data == regs[k].reset, $sformatf("%s: reset value %h, expected %h", regs[k].name,
                                                    data, regs[k].reset));
     end
+    foreach (counting[k]) check_counting(env, log, counting[k], " among the reset values", value);
     for (int a = 0; a < 4; a++)
       lmk_check(env.tb.fe_gain[a] == 6'd32, $sformatf("fe_gain_o[%0d] is %0d after reset, expected 32",
                                                       a, env.tb.fe_gain[a]));
@@ -537,6 +628,10 @@ class lmk_sys_tests;
       if (regs[k].access != "RO" || !regs[k].check) continue;
       expect_write(env, regs[k].addr, ~regs[k].reset, RESP_SLVERR, regs[k].name);
       expect_read(env, regs[k].addr, regs[k].reset, {regs[k].name, " after RO write"});
+    end
+    foreach (counting[k]) begin
+      expect_write(env, counting[k], 32'h0000_1234, RESP_SLVERR, counting_name(counting[k]));
+      check_counting(env, log, counting[k], " after RO write", value);
     end
 
     // W1C of a clear register stays clear, RW takes its mask
@@ -631,6 +726,7 @@ class lmk_sys_tests;
         expect_read(env, regs[k].addr, regs[k].reset, {regs[k].name, " after misaligned write"});
       end
     end
+    env.fe.listeners.delete();
     report(env, "sys_reg_reset", start);
   endtask
 
@@ -2602,6 +2698,316 @@ class lmk_sys_tests;
     if (tic_recs.size() > 0)
       $display("%s: %0d slots missed their TIC in the window, %0d of them latched late", name, missing,
                tic_recs[$].word[6][31:16]);
+    report(env, name, start);
+  endtask
+
+  // TIC WHILE BEHIND
+  // Four slots take a rate update whose backward code step of 0.75 chip borrows from the epoch
+  // count on the epoch sample of their third epoch, so behind is set from that sample until the
+  // code phase reaches the epoch again. One TIC falls on the epoch sample of one slot of each band
+  // and a few band samples after it for the other, inside the behind interval. The measurement
+  // records are compared bit-exact with the model by the scoreboard.
+  static task sys_tic_behind(lmk_env env);
+    string name = "sys_tic_behind";
+    lmk_track_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    int unsigned slots[4] = '{13, 27, 26, 40};
+    int sats[4] = '{1, 1, 0, 0};
+    int unsigned after[4] = '{4, 0, 3, 0};  // band samples from the epoch sample to T
+    bit signed [15:0] code_step = -16'sd24576;
+    bit [31:0] targets[4];
+    longint glo_start;
+    longint unsigned tic;
+    longint unsigned start = env.cycle();
+
+    env.max_cycles = 800_000;
+    void'(bench.add_gps(4, 0.0, 0.0));
+    void'(bench.add_glo(0, 0.0, 0.0));
+    bench.setup();
+    glo_start = bench.block_ahead(BAND_GLO, 16);
+    tic = 4 * ((2 * (glo_start * BLOCK_LEN + 400 + 2 * 20_000) + 3) / 4);
+
+    // Slots placed so that the target epoch falls on the chosen band sample
+    foreach (slots[k]) begin
+      bit glonass = sats[k] == 1;
+      int unsigned d = glonass ? 2 : 4;
+      int unsigned length = glonass ? GLO_CODE_LEN : GPS_CODE_LEN;
+      longint start_block = glonass ? glo_start : glo_start / 2;
+      longint epoch_len = glonass ? 20_000 : 10_000;
+      longint epoch_sample = longint'(tic / d) - longint'(after[k]);
+      longint first = epoch_sample - start_block * BLOCK_LEN - 2 * epoch_len;
+      lmk_track_arm_t arm = bench.from_truth(sats[k], k, start_block, 1);
+      longint pos0;
+      longint goal;
+      longint steps;
+      lmk_track_bench::place_epoch(arm, first);
+      targets[k] = arm.epoch + 3;
+      pos0 = lmk_track_bench::position(length, arm.epoch, arm.chip, arm.frac);
+      goal = (longint'(targets[k]) * length) <<< 32;
+      steps = (goal - pos0 + longint'(arm.code_rate) - 1) / longint'(arm.code_rate);
+      if (first < 0 || start_block * BLOCK_LEN + steps != epoch_sample)
+        bench.fail($sformatf("set-up: slot %0d epoch %0d on band sample %0d, wanted %0d", slots[k], targets[k],
+                             start_block * BLOCK_LEN + steps, epoch_sample));
+      bench.arm_slot(slots[k], arm);
+    end
+    foreach (slots[k]) begin
+      lmk_model_slot slot = bench.model.slots[slots[k]];
+      bit accepted;
+      bench.commit_rate(slots[k], slot.carr_rate, slot.code_rate, 16'sd0, code_step, targets[k], accepted);
+      if (!accepted) bench.fail($sformatf("slot %0d rate commit refused", slots[k]));
+    end
+    bench.periodic_tic(tic, 40_000, 1);
+    while (env.fe.strobes < tic + 1_000) env.wait_cycles(500);
+    env.host.write(R_TIC_CTRL, 32'h0);
+    while (env.fe.strobes < tic + 30_000) env.wait_cycles(2000);
+    bench.finish(observed);
+
+    // The model latched every slot once, with the epoch count borrowed back below the epoch raised
+    foreach (slots[k]) begin
+      int seen = 0;
+      foreach (observed[o]) if (observed[o].kind == REC_MEAS && observed[o].slot == slots[k]) seen++;
+      if (bench.model.expect_meas[slots[k]].size() != 1 || seen != 1)
+        bench.fail($sformatf("slot %0d: %0d measurements in the model, %0d in the ring, expected 1", slots[k],
+                             bench.model.expect_meas[slots[k]].size(), seen));
+      else if (bench.model.expect_meas[slots[k]][0].word[0] != targets[k] - 1)
+        bench.fail($sformatf("slot %0d: the model latched epoch %0d, so behind was not set at T (epoch %0d raised)",
+                             slots[k], bench.model.expect_meas[slots[k]][0].word[0], targets[k]));
+    end
+    if (bench.model.borrows[BAND_GPS] != 2 || bench.model.borrows[BAND_GLO] != 2)
+      bench.fail($sformatf("code steps borrowed %0d times (GPS) and %0d (GLONASS), expected 2 each",
+                           bench.model.borrows[BAND_GPS], bench.model.borrows[BAND_GLO]));
+    report(env, name, start);
+  endtask
+
+  // STICKY BITS AND COUNTERS OF THE SLOTS
+  // Each sticky slot flag and loop word that normal operation can set is provoked, read set,
+  // cleared as the register section gives it and read clear, with the expected values from the
+  // register and loop sections and from the model. Every record is then compared with the model.
+  // FAULT and RESYNC_LOST are not provoked. FAULT needs a double-bit error in the context memory,
+  // and RESYNC_LOST a running slot that falls more than 64 blocks behind, which the round rules
+  // never allow from the pins.
+  static task slot_flags(lmk_env env, lmk_track_bench bench, int unsigned slot, bit [31:0] expected, string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    env.axil.read(env.host.slot_addr(slot, 32'(R_SLOT_FLAGS)), value, resp);
+    if (resp != RESP_OKAY || value != expected)
+      bench.fail($sformatf("%s: slot %0d FLAGS %h resp %0d, expected %h", what, slot, value, resp, expected));
+  endtask
+
+  static task clear_flags(lmk_env env, lmk_track_bench bench, int unsigned slot, bit [31:0] bits);
+    bit [1:0] resp;
+    env.axil.write(env.host.slot_addr(slot, 32'(R_SLOT_FLAGS)), bits, resp);
+    if (resp != RESP_OKAY) bench.fail($sformatf("slot %0d FLAGS write %h answered %0d", slot, bits, resp));
+  endtask
+
+  static task loop_word(lmk_env env, lmk_track_bench bench, int unsigned slot, int unsigned word,
+                        output bit [31:0] value);
+    bit [1:0] resp;
+    env.host.read_loop_word(slot, word, value, resp);
+    if (resp != RESP_OKAY) bench.fail($sformatf("slot %0d loop word %0d answered %0d", slot, word, resp));
+  endtask
+
+  static task write_loop_word(lmk_env env, lmk_track_bench bench, int unsigned slot, int unsigned word,
+                              bit [31:0] value);
+    bit [1:0] resp;
+    env.axil.write(env.host.slot_addr(slot, 32'(R_SLOT_LOOP) + 4 * word), value, resp);
+    if (resp != RESP_OKAY) bench.fail($sformatf("slot %0d loop word %0d write answered %0d", slot, word, resp));
+  endtask
+
+  static task sys_reg_sticky(lmk_env env);
+    string name = "sys_reg_sticky";
+    lmk_loop_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    lmk_loop_coeffs coeffs = new(15.0, 2, 10.0, 4.0, 1);
+    longint unsigned start = env.cycle();
+    localparam int unsigned LATE_SLOT = 7;
+    localparam int unsigned PENDING_SLOT = 9;
+    localparam int unsigned LOST_SLOT = 13;
+    localparam int unsigned REFUSED_SLOT = 46;
+    int unsigned missed_slots[3] = '{1, 3, 5};
+    longint gps_start;
+    longint glo_start;
+    bit [31:0] value;
+    bit [1:0] resp;
+    bit accepted;
+
+    env.max_cycles = 1_500_000;
+    void'(bench.add_gps(2, 100.0, -1000.0));
+    void'(bench.add_glo(1, 50.0, 700.0));
+    bench.setup();
+    bench.counted_errors[int'(ERR_RING_OVERRUN)] = 0;
+    bench.standard_profiles();
+    bench.profile(2, 32'h2, coeffs, 16'd10240, 16'd3);
+    env.host.write(R_IRQ_STATUS, '1);
+
+    // Hardware-owned slots on every even slot, all dumping on the same epoch, so the commit of a
+    // phase 3 slot waits behind about twenty others in the loops
+    gps_start = bench.block_ahead(BAND_GPS, 16);
+    for (int s = 0; s < 24; s++)
+      bench.arm_owned(2 * s, bench.offset_truth(0, s % 4, gps_start, 1, 5.0, 0.02), 1'b1, 1'b0);
+
+    // A software slot on a PRN with no signal, in a profile that declares loss after 3 ms, and two
+    // software slots on the GPS signal for the host's commits. The lock threshold of 40 dB-Hz lies
+    // well above the cross-correlation of the 48 dB-Hz satellite on the other PRN, which read up to
+    // 27 dB-Hz at 1 ms in one run.
+    begin
+      lmk_track_arm_t arm = bench.from_truth(0, 1, bench.block_ahead(BAND_GPS, 6), 1);
+      arm.prn = 30;
+      arm.profile = 2;
+      bench.arm_slot(LOST_SLOT, arm);
+      bench.arm_slot(LATE_SLOT, bench.from_truth(0, 2, bench.block_ahead(BAND_GPS, 6), 1));
+      bench.arm_slot(PENDING_SLOT, bench.from_truth(0, 3, bench.block_ahead(BAND_GPS, 6), 1));
+    end
+    while (env.fe.strobes < gps_start * 256 + 2 * 40_000) env.wait_cycles(1000);
+    bench.model.advance(env.cycle());
+
+    // RATE_LATE and MODE_LATE: host commits for the epoch already raised
+    begin
+      lmk_model_slot slot = bench.model.slots[LATE_SLOT];
+      lmk_ctx_pkg::ctx_mode_t mode = '0;
+      mode.int_len = 5'd1;
+      mode.spacing = 3'd4;
+      mode.target = slot.last_raised;
+      bench.commit_rate(LATE_SLOT, slot.carr_rate, slot.code_rate, 16'sd0, 16'sd0, slot.last_raised, accepted);
+      if (!accepted) bench.fail("late rate commit refused");
+      bench.commit_mode(LATE_SLOT, mode, accepted);
+      if (!accepted) bench.fail("late mode commit refused");
+      env.wait_cycles(3 * ROUND_CYCLES);
+      bench.model.advance(env.cycle());
+      if (!slot.rate_late || !slot.mode_late)
+        bench.fail($sformatf("the model has rate late %0d and mode late %0d", slot.rate_late, slot.mode_late));
+      slot_flags(env, bench, LATE_SLOT, 32'h6, "late updates");
+      clear_flags(env, bench, LATE_SLOT, 32'h0);
+      slot_flags(env, bench, LATE_SLOT, 32'h6, "after a write of zeros");
+      clear_flags(env, bench, LATE_SLOT, 32'h2);
+      slot_flags(env, bench, LATE_SLOT, 32'h4, "after RATE_LATE was cleared");
+      clear_flags(env, bench, LATE_SLOT, 32'h4);
+      slot_flags(env, bench, LATE_SLOT, 32'h0, "after MODE_LATE was cleared");
+      slot.rate_late = 0;
+      slot.mode_late = 0;
+      env.host.read(R_LATE_UPDATES, value);
+      if (value != 32'(bench.model.late_total))
+        bench.fail($sformatf("LATE_UPDATES %0d, model %0d", value, bench.model.late_total));
+    end
+
+    // REFUSED: a host commit into a pending channel
+    begin
+      lmk_model_slot slot = bench.model.slots[PENDING_SLOT];
+      bench.commit_rate(PENDING_SLOT, slot.carr_rate, slot.code_rate, 16'sd0, 16'sd0, slot.last_raised + 200, accepted);
+      if (!accepted) bench.fail("rate commit far ahead refused");
+      bench.commit_rate(PENDING_SLOT, slot.carr_rate, slot.code_rate, 16'sd0, 16'sd0, slot.last_raised + 201, accepted);
+      if (accepted) bench.fail("rate commit into a pending channel accepted");
+      slot_flags(env, bench, PENDING_SLOT, 32'h8, "refused host commit");
+      clear_flags(env, bench, PENDING_SLOT, 32'h8);
+      slot_flags(env, bench, PENDING_SLOT, 32'h0, "after REFUSED was cleared");
+    end
+
+    // LOOP_REFUSED: a hardware-owned slot disabled right after its dump, so that it is idle when
+    // its commit leaves the loops' queue
+    bench.model.advance(env.cycle());
+    begin
+      int known = bench.model.expect_slot[REFUSED_SLOT].size();
+      longint unsigned next_dump;
+      int unsigned refused_before = bench.model.hw_refused;
+      while (bench.model.expect_slot[REFUSED_SLOT].size() == known) begin
+        env.wait_cycles(32);
+        bench.model.advance(env.cycle());
+      end
+      next_dump = bench.model.expect_slot[REFUSED_SLOT][$].cycle;
+      if (next_dump > env.cycle()) env.wait_cycles(int'(next_dump - env.cycle()) + 4);
+      env.host.disable_slot(REFUSED_SLOT, resp);
+      bench.model.disable_slot(REFUSED_SLOT, env.axil.last_b_cycle);
+      if (resp != RESP_OKAY) bench.fail($sformatf("disable of slot %0d answered %0d", REFUSED_SLOT, resp));
+      env.wait_cycles(4_000);
+      bench.model.advance(env.cycle());
+      if (bench.model.slots[REFUSED_SLOT].state != SLOT_IDLE || bench.model.hw_refused == refused_before ||
+          bench.model.loop.state[REFUSED_SLOT].refused == 0)
+        bench.fail($sformatf("the model refuses no commit of slot %0d (state %0d, count %0d), so the case was not reached",
+                             REFUSED_SLOT, bench.model.slots[REFUSED_SLOT].state,
+                             bench.model.loop.state[REFUSED_SLOT].refused));
+      loop_word(env, bench, REFUSED_SLOT, 7, value);
+      if (value != 32'(bench.model.loop.state[REFUSED_SLOT].refused))
+        bench.fail($sformatf("slot %0d LOOP_REFUSED %0d, model %0d", REFUSED_SLOT, value,
+                             bench.model.loop.state[REFUSED_SLOT].refused));
+      slot_flags(env, bench, REFUSED_SLOT, 32'h8, "refused hardware commit");
+      write_loop_word(env, bench, REFUSED_SLOT, 7, 32'h0);
+      bench.model.loop.state[REFUSED_SLOT].refused = 0;
+      loop_word(env, bench, REFUSED_SLOT, 7, value);
+      if (value != 0) bench.fail($sformatf("slot %0d LOOP_REFUSED %0d after a write", REFUSED_SLOT, value));
+      clear_flags(env, bench, REFUSED_SLOT, 32'h8);
+      slot_flags(env, bench, REFUSED_SLOT, 32'h0, "after REFUSED was cleared");
+    end
+
+    // LOST: the loss timer of the slot without a signal reaches LOSS_TIME
+    begin
+      longint unsigned limit = env.cycle() + 8 * 80_000;
+      while (!bench.model.loop.state[LOST_SLOT].lost_sticky && env.cycle() < limit) begin
+        env.wait_cycles(500);
+        bench.model.advance(env.cycle());
+      end
+      if (!bench.model.loop.state[LOST_SLOT].lost_sticky) bench.fail("the model never declares the loss of lock");
+
+      // The dump of the loss shares its round with the two dozen dumps of the owned slots, whose
+      // commits hold the queue, so the words are read well after the model's estimate of the write
+      env.wait_cycles(4_000);
+      bench.model.advance(env.cycle());
+      bench.check_loop_words(LOST_SLOT, "loss declared");
+      loop_word(env, bench, LOST_SLOT, 0, value);
+      if (!value[3] || !value[2] || value[1] || value[31:16] < 3)
+        bench.fail($sformatf("slot %0d LOOP_LOCK %h after the loss, expected LOST and lost set, no power lock, timer at least 3",
+                             LOST_SLOT, value));
+      env.host.read(R_IRQ_STATUS, value);
+      if (!value[lmk_reg_pkg::IRQ_LOCK_LSB]) bench.fail($sformatf("IRQ_STATUS %h without LOCK after the loss", value));
+      write_loop_word(env, bench, LOST_SLOT, 0, 32'hFFFF_FFF7);
+      loop_word(env, bench, LOST_SLOT, 0, value);
+      if (!value[3]) bench.fail($sformatf("slot %0d LOOP_LOCK %h: a write with bit 3 clear cleared LOST", LOST_SLOT, value));
+      write_loop_word(env, bench, LOST_SLOT, 0, 32'h8);
+      bench.model.loop.state[LOST_SLOT].lost_sticky = 0;
+      loop_word(env, bench, LOST_SLOT, 0, value);
+      if (value[3] || !value[2])
+        bench.fail($sformatf("slot %0d LOOP_LOCK %h after LOST was cleared, expected LOST clear and lost set", LOST_SLOT,
+                             value));
+      env.host.write(R_IRQ_STATUS, 32'(1) << lmk_reg_pkg::IRQ_LOCK_LSB);
+      env.host.read(R_IRQ_STATUS, value);
+      if (value[lmk_reg_pkg::IRQ_LOCK_LSB]) bench.fail($sformatf("IRQ_STATUS %h: LOCK not cleared", value));
+
+      // Power lock cannot come at this threshold, so the lost flag stays set and the next dumps
+      // set LOST no more
+      env.wait_cycles(2 * 80_000);
+      bench.check_loop_words(LOST_SLOT, "two dumps after the clear");
+      loop_word(env, bench, LOST_SLOT, 0, value);
+      if (value[3] || bench.model.loop.state[LOST_SLOT].lost_sticky || value[1])
+        bench.fail($sformatf("slot %0d LOOP_LOCK %h, model LOST %0d, two dumps after the clear", LOST_SLOT, value,
+                             bench.model.loop.state[LOST_SLOT].lost_sticky));
+    end
+
+    // START_MISSED: the strobe held high over three start blocks, so that the rounds pass over
+    // every second block and at least one slot finds its start block gone
+    glo_start = bench.block_ahead(BAND_GLO, 32);
+    foreach (missed_slots[k])
+      bench.arm_slot(missed_slots[k], bench.from_truth(1, k, glo_start + k, 1));
+    while (bench.model.newest(BAND_GLO, env.cycle()) < glo_start - 4) env.wait_cycles(16);
+    env.fe.stick(3_000);
+    env.wait_cycles(6_000);
+    bench.model.advance(env.cycle());
+    begin
+      int unsigned missed = 0;
+      foreach (missed_slots[k]) begin
+        lmk_model_slot slot = bench.model.slots[missed_slots[k]];
+        missed += slot.start_missed;
+        slot_flags(env, bench, missed_slots[k], {31'h0, slot.start_missed}, "start blocks passed over");
+        if (slot.start_missed) begin
+          clear_flags(env, bench, missed_slots[k], 32'h1);
+          slot_flags(env, bench, missed_slots[k], 32'h0, "after START_MISSED was cleared");
+          slot.start_missed = 0;
+        end
+      end
+      if (missed == 0 || missed == 3)
+        bench.fail($sformatf("the model has %0d of 3 slots missing their start", missed));
+    end
+
+    env.wait_cycles(20_000);
+    bench.finish(observed);
     report(env, name, start);
   endtask
 

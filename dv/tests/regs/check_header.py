@@ -353,6 +353,9 @@ SHARED_RESETS = {'LOOP_PLL_K1': 'LOOP_COEFF', 'LOOP_PLL_K2': 'LOOP_COEFF',
                  'LOOP_PLL_K3': 'LOOP_COEFF', 'LOOP_FLL_K1': 'LOOP_COEFF',
                  'LOOP_FLL_K2': 'LOOP_COEFF', 'LOOP_DLL_K1': 'LOOP_COEFF'}
 
+# Reset column of a read-only register that counts from reset, with its rule in the text
+COUNTING = 'counting'
+
 # Registers whose writable bits are the rows of the interrupt table
 IRQ_REGISTERS = ('IRQ_STATUS', 'IRQ_ENABLE')
 
@@ -503,6 +506,7 @@ def check_register_tables(chk, params, text, blocks, covered):
             # Fields and the reset value put together from them
             value = 0
             reset_known = True
+            counting = False
             parsed = []
             for kind, bits, field, reset, _ in fields:
                 span = parse_bits(bits)
@@ -524,8 +528,20 @@ def check_register_tables(chk, params, text, blocks, covered):
                                   'lsb %d width %d in the package' % (name, field, bits, *got))
                 if kind == 'RW':
                     chk.check(reset != '', '%s.%s: RW field without a reset value' % (name, field))
-                if reset:
-                    value |= parse_value(reset) << low
+                elif kind == 'RO':
+                    chk.check(reset != '', '%s.%s: RO field without a reset value' % (name, field))
+                if reset == COUNTING:
+                    chk.check(kind == 'RO' and len(fields) == 1,
+                              '%s.%s: only a read-only register of one field can be counting'
+                              % (name, field))
+                    counting = True
+                    reset_known = False
+                elif reset:
+                    try:
+                        value |= parse_value(reset) << low
+                    except ValueError:
+                        chk.check(False, '%s.%s: reset value %s not parsed' % (name, field, reset))
+                        reset_known = False
                 elif kind != 'WO':
                     reset_known = False
             names = [stem + suffix for suffix in ('_RESET', '_VALUE')]
@@ -544,6 +560,7 @@ def check_register_tables(chk, params, text, blocks, covered):
                     registers.append({'addr': offset + absolute, 'name': label + suffix,
                                       'stem': stem, 'fields': parsed,
                                       'reset': value if reset_known else None,
+                                      'counting': counting,
                                       'text': ' '.join(f[4] for f in fields)})
     chk.check(count > 90, 'only %d registers found in the document tables' % count)
     return registers
@@ -793,14 +810,17 @@ def testbench_table(chk, constants):
     cm = re.search(r'bit \[15:0\] commands\[\d+\] = \'\{([^}]*)\};', text)
     chk.check(cm is not None, 'command registers of the reset test not found')
     commands = {constants.get(n.strip(), -1) for n in cm.group(1).split(',')} if cm else set()
-    return entries, commands
+    km = re.search(r'bit \[15:0\] counting\[\d+\] = \'\{([^}]*)\};', text)
+    chk.check(km is not None, 'counting registers of the reset test not found')
+    counting = {constants.get(n.strip(), -1) for n in km.group(1).split(',')} if km else set()
+    return entries, commands, counting
 
 
 def check_testbench(chk, params, registers, irq_bits):
     """Every register of the document is read for its reset value and written on every writable
     bit by the top-level register tests, with the access, reset value and limits of the document."""
     constants = tb_constants(chk, params)
-    entries, commands = testbench_table(chk, constants)
+    entries, commands, counting = testbench_table(chk, constants)
     limits = {}
     with open(DOC) as f:
         text = f.read()
@@ -809,6 +829,7 @@ def check_testbench(chk, params, registers, irq_bits):
         if m:
             limits[register] = (word, parse_value(m.group(1)))
     compared = 0
+    ruled = 0
     seen = set()
     for register in registers:
         addr, name = register['addr'], register['name']
@@ -833,6 +854,15 @@ def check_testbench(chk, params, registers, irq_bits):
                       '%s: reset 0x%X in the document, 0x%X%s in the register tests'
                       % (name, register['reset'], entry['reset'],
                          '' if entry['check'] else ' and not checked'))
+        elif register['counting']:
+            ruled += 1
+            chk.check(entry['check'] == 0 and addr in counting,
+                      '%s counts from reset in the document, but the reset test %s' %
+                      (name, 'checks a fixed value' if entry['check'] else 'does not check its rule'))
+        else:
+            chk.check(False, '%s has no reset value in the document' % name)
+        chk.check(addr not in counting or register['counting'],
+                  '%s is checked by rule in the reset test, but the document gives no rule' % name)
         writable = 0
         for kind, high, low, _ in register['fields']:
             if kind in ('RW', 'W1C'):
@@ -852,9 +882,11 @@ def check_testbench(chk, params, registers, irq_bits):
     for addr, entry in entries.items():
         chk.check(addr in seen, '%s at 0x%04X in the register tests is not in the document'
                   % (entry['name'], addr))
-    unchecked = sorted(r['name'] for r in registers if r['reset'] is None)
-    print('%d registers of the document in the register tests, %d reset values compared, %d read '
-          'only with no reset value in the document' % (len(seen), compared, len(unchecked)))
+    unchecked = [r['name'] for r in registers
+                 if r['reset'] is None and not r['counting'] and {k for k, _, _, _ in r['fields']} != {'WO'}]
+    print('%d registers of the document in the register tests, %d reset values compared, %d counting '
+          'from reset checked by their rule, %d with no reset value in the document'
+          % (len(seen), compared, ruled, len(unchecked)))
 
 
 def parse_args():
