@@ -92,7 +92,7 @@ A test of the test list runs alone with ``make test-one TEST=<name>``, a longer 
      - A TIC just after a backward code step latched the ms-in-bit of the last epoch raised with the code phase of the epoch before, 1 ms off.
      - high
      - The latch reports the ms-in-bit of the current epoch count, one less while behind is set.
-     - unit_corr (TIC on the epoch sample of a backward step). No top-level test takes a TIC while behind is set.
+     - unit_corr (TIC on the epoch sample of a backward step), sys_tic_behind and sim_sys_tic_behind (one TIC on the epoch sample of a backward step of 0.75 chip and three or four band samples after it, on two GPS and two GLONASS slots, measurement records bit-exact against the model)
    * - R2-6
      - Late write responses after a ring restart advanced the new write index over records that were never written.
      - high
