@@ -211,6 +211,7 @@ pnr-unit:
 	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
 	  $(abspath $(EQCHECK_SCRIPT)) --routed $(PNR_UNIT_WORK)/results/ihp-sg13g2/{unit}/base/6_final.v $(PNR_UNIT_EQ) lmk_$(UNIT) \
 	  | tee $(PNR_UNIT_WORK)/lmk_$(UNIT).eq
+	$(MAKE) --no-print-directory pnr-unit-report PNR_UNITS=$(UNIT)
 
 # Every unit is tried, and the target fails if any of them did.
 pnr-units:
