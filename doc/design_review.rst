@@ -47,7 +47,7 @@ A test of the test list runs alone with ``make test-one TEST=<name>``, a longer 
      - A clone inherited a 20 ms integration at an arbitrary epoch and got its first correction after 41 ms.
      - high
      - The clone carries its own initial length and profile and copies the source's bit phase and loop state.
-     - unit_sched (target words of a clone, its own length and profile), unit_loop (clone, clone onto 1 ms targets), acq_clone_mid, acq_clone_lock_short (copied loop state against the model). The 20 ms lock run of make acq-targets (acq_clone_lock_full) locks in 5.20 ms but fails its record comparison, a known issue.
+     - unit_sched (target words of a clone, its own length and profile), unit_loop (clone, clone onto 1 ms targets), acq_clone_mid, acq_clone_lock_short (copied loop state against the model), acq_clone_repeat (capture from the store of a repeated GPS block). The 20 ms lock run of make acq-targets (acq_clone_lock_full) locks in 5.20 ms and matches the clone model in every record.
    * - DR-7
      - A GLONASS slot at 20 ms with the meander in place cancelled its own totals.
      - medium
