@@ -16,6 +16,15 @@ module tb_loop_closed;
 
   int errors = 0;
 
+  // RUN OPTIONS
+  int unsigned seed0;
+  bit          full;
+  bit          trace;
+  int          system_only;   // 0 GPS, 1 GLONASS, -1 both
+  int unsigned seeds_given;
+  string       only;
+  int unsigned compare_ms;    // every run compared up to here, 0 for the default
+
   function automatic void fail(string text);
     errors++;
     $display("%%Error: %0t %s", $time, text);
@@ -651,14 +660,6 @@ module tb_loop_closed;
     return rc;
   endfunction
 
-  int unsigned seed0;
-  bit          full;
-  bit          trace;
-  int          system_only;   // 0 GPS, 1 GLONASS, -1 both
-  int unsigned seeds_given;
-  string       only;
-  int unsigned compare_ms;    // every run compared up to here, 0 for the default
-
   function automatic bit want(string name);
     return only == "" || only == name;
   endfunction
@@ -874,7 +875,7 @@ module tb_loop_closed;
     // to 5, 10 or 20 ms. The readings from 600 ms on are averaged and set against the truth. Run
     // alone without the full length, it takes 1 and 20 ms at 30 and 45 dB-Hz.
     if (want_long("cn0")) begin
-      int lengths[4] = '{1, 5, 10, 20};
+      automatic int lengths[4] = '{1, 5, 10, 20};
       for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
         for (int li = 0; li < 4; li++) if (full || li == 0 || li == 3) begin
           string row;
