@@ -163,11 +163,11 @@ Timing
 
 Whole-design synthesis times the engine's paths with longer wires than the synthesis of the engine alone, so no full-width carry chain follows another within a cycle, and the wide adders take their carries across bytes by select.
 
-- The bus block and the sample count are registered on cycle 0, the decision and the full block index follow on cycle 1, and the TIC compare on cycle 2. The sample pairs wait one cycle more to match.
+- The bus block and the sample count are registered on cycle 0, the decision and the full block index follow on cycle 1, and the TIC compare on cycle 2. The high half of the full block index is decremented in three 16-bit pieces, whose borrows come from zero flags taken on cycle 0. The sample pairs wait one cycle more to match.
 - The code sums of a pair, with their carries into the chip, are registered on the cycle before the pair. During a block they are formed for each outcome of the running pair (no rate update, an update on lane 0, an update on lane 1) and the outcome selects among them. Each is the fraction plus a constant of the block (a sum of multiples of the code rates and the step), and the constants are formed from the active context on cycles 0 and 1.
 - The carrier sums of both lanes are taken from the state at the start of the pair, lane 1 as one multi-operand add. They cover the fraction and a change of the cycle count of at most three either way. The cycle count itself is brought up to date on the next cycle, and the latch adds the same change.
 - The epoch counts from two below to four above the state, and the chips from one below to two above it with their neighbours, are formed beside the pair. Lane 1 and the state after the pair pick from them by the epoch and chip steps of lane 0.
 - The update targets less 0 to 3, and the late rule's three outcomes, are registered with the context swap.
 - The measurement latch registers the lane state of its sample first and formats it a cycle later.
-- The accumulator adds both lane terms to the total in one carry-save step.
+- The accumulator registers the signed tap terms of both lanes and their sum a cycle ahead. Each 32-bit total then adds its low 12 bits and takes its high part from the total, the total plus one or the total minus one, which are formed beside it.
 - The skip forms its products by shift and add over the seven bits of the block count, one 32-bit half of each carrier sum per step, then the chip sum, the advance and the raise, thirteen cycles in all.

@@ -239,7 +239,6 @@ module lmk_corr
   iq_t          [1:0] sample_q;
   logic               lane_valid_q;
   corr_rot_t    [1:0] rot;
-  corr_rot_t    [1:0] rot_q;
   corr_acc_ev_t       ev_d;
   corr_acc_ev_t       ev_q;
   epl_t               acc_total;
@@ -250,13 +249,11 @@ module lmk_corr
       lane_q <= '0;
       sample_q <= '0;
       lane_valid_q <= 1'b0;
-      rot_q <= '0;
       ev_q <= '0;
     end else begin
       lane_valid_q <= processing;
       lane_q <= lane;
       sample_q <= pair2_q;
-      rot_q <= rot;
       ev_q <= ev_d;
     end
   end
@@ -283,15 +280,16 @@ module lmk_corr
   end
 
   lmk_corr_acc u_acc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .set_i    (set_q),
-      .advance_i(at_swap && (set_q != time_i.phase + 1'b1)),
-      .clear_i  (at_tic && (op_q == OP_STATUS)),
-      .ev_i     (ev_q),
-      .rot_i    (rot_q),
-      .total_o  (acc_total),
-      .partial_o(acc_partial)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .set_i      (set_q),
+      .advance_i  (at_swap && (set_q != time_i.phase + 1'b1)),
+      .clear_i    (at_tic && (op_q == OP_STATUS)),
+      .ev_i       (ev_q),
+      .rot_i      (rot),
+      .integrate_i(ev_d.integrate),
+      .total_o    (acc_total),
+      .partial_o  (acc_partial)
   );
 
   // DUMP AND LATCH STAGING

@@ -11,81 +11,176 @@ module lmk_corr_acc
     /* verilator lint_off UNUSEDSIGNAL */
     input  corr_acc_ev_t               ev_i,      // the dump itself is taken by the engine
     /* verilator lint_on UNUSEDSIGNAL */
-    input  corr_rot_t    [        1:0] rot_i,
-    output epl_t                       total_o,   // totals so far at the epoch sample
-    output epl_t                       partial_o  // partial at the epoch sample
+    input  corr_rot_t    [        1:0] rot_i,        // lanes of the next cycle
+    input  logic         [        1:0] integrate_i,  // the lanes of rot_i integrate
+    output epl_t                       total_o,      // totals so far at the epoch sample
+    output epl_t                       partial_o     // partial at the epoch sample
 );
 
   `include "lmk_assert.svh"
 
   localparam int unsigned TERM_W = ROT_W + 1;
+  localparam int unsigned BOTH_W = TERM_W + 1;  // sum of both lane terms
+
+  typedef struct packed {
+    logic signed [TERM_W-1:0] e_i;
+    logic signed [TERM_W-1:0] e_q;
+    logic signed [TERM_W-1:0] p_i;
+    logic signed [TERM_W-1:0] p_q;
+    logic signed [TERM_W-1:0] l_i;
+    logic signed [TERM_W-1:0] l_q;
+  } term_t;
+
+  typedef struct packed {
+    logic signed [BOTH_W-1:0] e_i;
+    logic signed [BOTH_W-1:0] e_q;
+    logic signed [BOTH_W-1:0] p_i;
+    logic signed [BOTH_W-1:0] p_q;
+    logic signed [BOTH_W-1:0] l_i;
+    logic signed [BOTH_W-1:0] l_q;
+  } pair_t;
 
   // SETS
   // Entry 0 holds the active set, and entry k the set k after it. The entries turn by one when the
   // set advances, so no read or write selects by the set number, whose fan-out would be wide.
-  epl_t [NUM_PHASE-1:0] total_q;
-  epl_t [NUM_PHASE-1:0] total_d;
-  epl_t [NUM_PHASE-1:0] total_new;
-  epl_t [NUM_PHASE-1:0] partial_q;
-  epl_t [NUM_PHASE-1:0] partial_d;
-  epl_t [NUM_PHASE-1:0] partial_new;
-  epl_t [          1:0] term;
-  epl_t                 base;
-  epl_t                 after_first;
-  epl_t                 pair_sum;
-  epl_t                 snapshot;
+  epl_t  [NUM_PHASE-1:0] total_q;
+  epl_t  [NUM_PHASE-1:0] total_d;
+  epl_t  [NUM_PHASE-1:0] total_new;
+  epl_t  [NUM_PHASE-1:0] partial_q;
+  epl_t  [NUM_PHASE-1:0] partial_d;
+  epl_t  [NUM_PHASE-1:0] partial_new;
+  term_t [          1:0] term;
+  pair_t                 pair;
+  term_t [          1:0] term_q;
+  pair_t                 pair_q;
+  epl_t  [          1:0] term_wide;
+  epl_t                  pair_wide;
+  epl_t                  base;
+  epl_t                  after_first;
+  epl_t                  pair_sum;
+  epl_t                  snapshot;
 
-  function automatic logic signed [ACC_W-1:0] signed_term(input logic signed [ROT_W-1:0] value,
-                                                          input logic negate, input logic enable);
+  function automatic logic signed [TERM_W-1:0] signed_term(input logic signed [ROT_W-1:0] value,
+                                                           input logic negate, input logic enable);
     logic signed [TERM_W-1:0] wide;
     wide = TERM_W'(value);
     if (!enable) begin
       return '0;
     end
-    return negate ? ACC_W'(-wide) : ACC_W'(wide);
+    return negate ? -wide : wide;
   endfunction
 
   // LANE TERMS
+  // The signed terms of both lanes and their sum are formed a cycle ahead of the accumulator, so
+  // its own cycle holds a single 32-bit add.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      term[lane].e_i = signed_term(rot_i[lane].i, rot_i[lane].neg_e, ev_i.integrate[lane]);
-      term[lane].e_q = signed_term(rot_i[lane].q, rot_i[lane].neg_e, ev_i.integrate[lane]);
-      term[lane].p_i = signed_term(rot_i[lane].i, rot_i[lane].neg_p, ev_i.integrate[lane]);
-      term[lane].p_q = signed_term(rot_i[lane].q, rot_i[lane].neg_p, ev_i.integrate[lane]);
-      term[lane].l_i = signed_term(rot_i[lane].i, rot_i[lane].neg_l, ev_i.integrate[lane]);
-      term[lane].l_q = signed_term(rot_i[lane].q, rot_i[lane].neg_l, ev_i.integrate[lane]);
+      term[lane].e_i = signed_term(rot_i[lane].i, rot_i[lane].neg_e, integrate_i[lane]);
+      term[lane].e_q = signed_term(rot_i[lane].q, rot_i[lane].neg_e, integrate_i[lane]);
+      term[lane].p_i = signed_term(rot_i[lane].i, rot_i[lane].neg_p, integrate_i[lane]);
+      term[lane].p_q = signed_term(rot_i[lane].q, rot_i[lane].neg_p, integrate_i[lane]);
+      term[lane].l_i = signed_term(rot_i[lane].i, rot_i[lane].neg_l, integrate_i[lane]);
+      term[lane].l_q = signed_term(rot_i[lane].q, rot_i[lane].neg_l, integrate_i[lane]);
+    end
+    pair.e_i = BOTH_W'(term[0].e_i) + BOTH_W'(term[1].e_i);
+    pair.e_q = BOTH_W'(term[0].e_q) + BOTH_W'(term[1].e_q);
+    pair.p_i = BOTH_W'(term[0].p_i) + BOTH_W'(term[1].p_i);
+    pair.p_q = BOTH_W'(term[0].p_q) + BOTH_W'(term[1].p_q);
+    pair.l_i = BOTH_W'(term[0].l_i) + BOTH_W'(term[1].l_i);
+    pair.l_q = BOTH_W'(term[0].l_q) + BOTH_W'(term[1].l_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q <= '0;
+      pair_q <= '0;
+    end else begin
+      term_q <= term;
+      pair_q <= pair;
     end
   end
 
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      term_wide[lane].e_i = ACC_W'(term_q[lane].e_i);
+      term_wide[lane].e_q = ACC_W'(term_q[lane].e_q);
+      term_wide[lane].p_i = ACC_W'(term_q[lane].p_i);
+      term_wide[lane].p_q = ACC_W'(term_q[lane].p_q);
+      term_wide[lane].l_i = ACC_W'(term_q[lane].l_i);
+      term_wide[lane].l_q = ACC_W'(term_q[lane].l_q);
+    end
+    pair_wide.e_i = ACC_W'(pair_q.e_i);
+    pair_wide.e_q = ACC_W'(pair_q.e_q);
+    pair_wide.p_i = ACC_W'(pair_q.p_i);
+    pair_wide.p_q = ACC_W'(pair_q.p_q);
+    pair_wide.l_i = ACC_W'(pair_q.l_i);
+    pair_wide.l_q = ACC_W'(pair_q.l_q);
+  end
+
   // ACCUMULATE
-  // Both lane terms are added to the base as one sum of three, which synthesis builds as one
-  // carry-save step and one carry network. A restart on lane 1 keeps only the lane 1 term, and the
-  // snapshot of a lane 1 epoch is formed beside it.
-  logic restart0;
-  logic restart1;
+  // A restart on lane 1 keeps only the lane 1 term, and the snapshot of a lane 1 epoch is formed
+  // beside the sum.
+  // Each 32-bit sum adds its low 12 bits and picks the high part from the base and the base plus
+  // or minus one, which are formed beside it, so no carry runs through all 32 bits.
+  localparam int unsigned PARTS = 6;
+  localparam int unsigned LOW_W = 12;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+
+  typedef logic [PARTS-1:0][ACC_W-1:0] acc_row_t;
+
+  function automatic logic [ACC_W-1:0] add_split(input logic [ACC_W-1:0] start,
+                                                 input logic [HIGH_W-1:0] up,
+                                                 input logic [HIGH_W-1:0] down,
+                                                 input logic [LOW_W-1:0] term_low,
+                                                 input logic term_negative);
+    logic [   LOW_W:0] low;
+    logic [HIGH_W-1:0] high;
+    low = {1'b0, start[LOW_W-1:0]} + {1'b0, term_low};
+    if (low[LOW_W] == term_negative) begin
+      high = start[ACC_W-1:LOW_W];
+    end else if (low[LOW_W]) begin
+      high = up;
+    end else begin
+      high = down;
+    end
+    return {high, low[LOW_W-1:0]};
+  endfunction
+
+  logic                             restart0;
+  logic                             restart1;
+  acc_row_t                         total_row;
+  acc_row_t                         base_row;
+  acc_row_t                         first_row;
+  acc_row_t                         pair_row;
+  acc_row_t                         first_term_row;
+  acc_row_t                         pair_term_row;
+  logic     [PARTS-1:0][HIGH_W-1:0] base_up;  // high part of the base plus one
+  logic     [PARTS-1:0][HIGH_W-1:0] base_down;
 
   assign restart0 = ev_i.valid && ev_i.restart && !ev_i.lane;
   assign restart1 = ev_i.valid && ev_i.restart && ev_i.lane;
 
   always_comb begin
     base = restart0 ? '0 : total_q[0];
-    after_first.e_i = base.e_i + term[0].e_i;
-    after_first.e_q = base.e_q + term[0].e_q;
-    after_first.p_i = base.p_i + term[0].p_i;
-    after_first.p_q = base.p_q + term[0].p_q;
-    after_first.l_i = base.l_i + term[0].l_i;
-    after_first.l_q = base.l_q + term[0].l_q;
-    pair_sum.e_i = base.e_i + term[0].e_i + term[1].e_i;
-    pair_sum.e_q = base.e_q + term[0].e_q + term[1].e_q;
-    pair_sum.p_i = base.p_i + term[0].p_i + term[1].p_i;
-    pair_sum.p_q = base.p_q + term[0].p_q + term[1].p_q;
-    pair_sum.l_i = base.l_i + term[0].l_i + term[1].l_i;
-    pair_sum.l_q = base.l_q + term[0].l_q + term[1].l_q;
+    base_row = acc_row_t'(base);
+    total_row = acc_row_t'(total_q[0]);
+    first_term_row = acc_row_t'(term_wide[0]);
+    pair_term_row = acc_row_t'(pair_wide);
+    for (int part = 0; part < PARTS; part++) begin
+      base_up[part] = restart0 ? HIGH_W'(1) : total_row[part][ACC_W-1:LOW_W] + 1'b1;
+      base_down[part] = restart0 ? '1 : total_row[part][ACC_W-1:LOW_W] - 1'b1;
+      first_row[part] = add_split(base_row[part], base_up[part], base_down[part],
+                                  first_term_row[part][LOW_W-1:0], first_term_row[part][ACC_W-1]);
+      pair_row[part] = add_split(base_row[part], base_up[part], base_down[part],
+                                 pair_term_row[part][LOW_W-1:0], pair_term_row[part][ACC_W-1]);
+    end
+    after_first = epl_t'(first_row);
+    pair_sum = epl_t'(pair_row);
     snapshot = ev_i.lane ? after_first : total_q[0];
 
     total_new = total_q;
     partial_new = partial_q;
-    total_new[0] = restart1 ? term[1] : pair_sum;
+    total_new[0] = restart1 ? term_wide[1] : pair_sum;
     if (ev_i.valid && ev_i.take_partial) begin
       partial_new[0] = snapshot;
     end

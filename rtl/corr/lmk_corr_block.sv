@@ -40,6 +40,8 @@ module lmk_corr_block
   localparam int unsigned SKIP_CHIP_W = SKIP_PROD_W - FRAC_W + 2;  // chip plus whole chips
   localparam logic [BLOCK_W-1:0] SKIP_MAX = BLOCK_W'(64);
   localparam int unsigned COUNT_HI_W = TIME_W - BLOCK_W;
+  localparam int unsigned COUNT_PIECES = 3;
+  localparam int unsigned COUNT_PIECE_W = COUNT_HI_W / COUNT_PIECES;
 
   band_e band;
   assign band = act_i.ctx.param.band;
@@ -90,25 +92,47 @@ module lmk_corr_block
   // The bus block and the sample count are registered on cycle 0 and the decision is taken on
   // cycle 1. The full block index is the latest count whose low half is the bus block, and the
   // TIC is compared with it on cycle 2.
-  logic [    TIME_W-1:0] band_count_q;
-  logic [COUNT_HI_W-1:0] count_hi;
-  logic [COUNT_HI_W-1:0] count_hi_dec;
-  logic                  block_borrow;
-  logic [    TIME_W-1:0] full_block_q;
-  logic                  tic_active_q;
-  logic [    TIME_W-1:0] tic_block_q;
-  logic                  tic_hit_q;
+  // The high half is decremented in three pieces, each borrowing from the zero flags of the pieces
+  // below it that are taken on cycle 0, so no borrow runs through all 48 bits in one cycle.
+  logic [        TIME_W-1:0] band_count;
+  logic [        TIME_W-1:0] band_count_q;
+  logic [    COUNT_HI_W-1:0] count_hi;
+  logic [    COUNT_HI_W-1:0] count_hi_dec;
+  logic [  COUNT_PIECES-1:0] piece_borrow;
+  logic [  COUNT_PIECES-1:0] piece_borrow_q;  // bit k: the pieces below piece k are all zero
+  logic                      block_borrow;
+  logic [        TIME_W-1:0] full_block_q;
+  logic                      tic_active_q;
+  logic [        TIME_W-1:0] tic_block_q;
+  logic                      tic_hit_q;
   logic [SAMPLE_INDEX_W-1:0] tic_index_q;
-  logic [          15:0] tic_number_q;
+  logic [              15:0] tic_number_q;
 
+  assign band_count = (band == BAND_GLO) ? (sample_count_i >> 7) : (sample_count_i >> 8);
   assign count_hi = band_count_q[TIME_W-1:BLOCK_W];
-  assign count_hi_dec = count_hi - 1'b1;
   assign block_borrow = band_count_q[BLOCK_W-1:0] < bus_block_q;
+
+  always_comb begin
+    logic below_zero;
+    below_zero = 1'b1;
+    for (int k = 0; k < COUNT_PIECES; k++) begin
+      piece_borrow[k] = below_zero;
+      below_zero = below_zero && (band_count[BLOCK_W+k*COUNT_PIECE_W+:COUNT_PIECE_W] == '0);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < COUNT_PIECES; k++) begin
+      count_hi_dec[k*COUNT_PIECE_W+:COUNT_PIECE_W] = count_hi[k*COUNT_PIECE_W+:COUNT_PIECE_W]
+                                                  - COUNT_PIECE_W'(piece_borrow_q[k]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bus_block_q <= '0;
       band_count_q <= '0;
+      piece_borrow_q <= '0;
       op_q <= OP_NONE;
       status_q <= STATUS_NONE;
       skip_blocks_q <= '0;
@@ -121,7 +145,8 @@ module lmk_corr_block
     end else begin
       if (at_start_i) begin
         bus_block_q <= bus_block_i;
-        band_count_q <= (band == BAND_GLO) ? (sample_count_i >> 7) : (sample_count_i >> 8);
+        band_count_q <= band_count;
+        piece_borrow_q <= piece_borrow;
         op_q <= OP_NONE;
       end
       if (at_decide_i) begin
