@@ -38,20 +38,30 @@ module lmk_tbase
   typedef logic [WORDS-1:0][31:0] words_t;
 
   // SAMPLE COUNTER AND CYCLE TIME
-  logic [TIME_W-1:0] count_q;
-  logic [TIME_W-1:0] count_inc;
-  logic [TIME_W-1:0] odd_time_q;
-  logic [TIME_W-1:0] cycle_time;
+  // The upper half takes its increment from a register that follows it a cycle behind, because
+  // the lower half wraps only every 2^32 strobes.
+  localparam int unsigned COUNT_LOW_W = TIME_W / 2;
+  localparam int unsigned COUNT_HIGH_W = TIME_W - COUNT_LOW_W;
 
-  assign count_inc = count_q + 1'b1;
+  logic [      TIME_W-1:0] count_q;
+  logic [COUNT_HIGH_W-1:0] count_upper_inc_q;
+  logic [      TIME_W-1:0] odd_time_q;
+  logic [      TIME_W-1:0] cycle_time;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      count_upper_inc_q <= COUNT_HIGH_W'(1);
       odd_time_q <= '1;
-    end else if (strobe_i) begin
-      count_q <= count_inc;
-      odd_time_q <= {count_q[TIME_W-2:0], 1'b1};
+    end else begin
+      count_upper_inc_q <= count_q[TIME_W-1:COUNT_LOW_W] + 1'b1;
+      if (strobe_i) begin
+        count_q[COUNT_LOW_W-1:0] <= count_q[COUNT_LOW_W-1:0] + 1'b1;
+        if (count_q[COUNT_LOW_W-1:0] == '1) begin
+          count_q[TIME_W-1:COUNT_LOW_W] <= count_upper_inc_q;
+        end
+        odd_time_q <= {count_q[TIME_W-2:0], 1'b1};
+      end
     end
   end
 
@@ -93,11 +103,21 @@ module lmk_tbase
   // Requested sample, the first multiple of 4 at or above N + 8. It is kept for the running
   // counter value, so a request only copies it: it steps by 4 on the strobe that leaves a
   // multiple of 4.
+  // Its upper half steps in the same way as the counter's, once every 2^30 steps.
+  logic [HALF_W-1:0] request_upper_inc_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_next_q <= REQUEST_FIRST;
-    end else if (strobe_i && (count_q[1:0] == 2'b00)) begin
-      request_next_q <= request_next_q + 1'b1;
+      request_upper_inc_q <= HALF_W'(1);
+    end else begin
+      request_upper_inc_q <= request_next_q[QUAD_W+:HALF_W] + 1'b1;
+      if (strobe_i && (count_q[1:0] == 2'b00)) begin
+        request_next_q[QUAD_W-1:0] <= request_next_q[QUAD_W-1:0] + 1'b1;
+        if (request_next_q[QUAD_W-1:0] == '1) begin
+          request_next_q[QUAD_W+:HALF_W] <= request_upper_inc_q;
+        end
+      end
     end
   end
 
@@ -418,8 +438,21 @@ module lmk_tbase
   logic              pps_q;
   logic [      31:0] pps_left_q;
   logic              pps_hit;
+  logic [  HALF_W:0] pps_lower_sum;
+  logic [HALF_W-1:0] pps_upper_sum;
+  logic [HALF_W-1:0] pps_upper_carry;  // upper sum with the carry of the lower half
+  logic [TIME_W-1:0] pps_sum;
 
   assign pps_hit = pps_on_q && cfg_i.pps_enable && (cycle_time == pps_next_q);
+
+  // Both upper sums are formed beside the lower one, which picks between them.
+  assign pps_lower_sum = {1'b0, pps_next_q[HALF_W-1:0]} + {1'b0, cfg_i.pps_period[HALF_W-1:0]};
+  assign pps_upper_sum = pps_next_q[TIME_W-1:HALF_W] + cfg_i.pps_period[TIME_W-1:HALF_W];
+  assign pps_upper_carry = pps_next_q[TIME_W-1:HALF_W] + cfg_i.pps_period[TIME_W-1:HALF_W]
+                         + 1'b1;
+  assign pps_sum = {
+    pps_lower_sum[HALF_W] ? pps_upper_carry : pps_upper_sum, pps_lower_sum[HALF_W-1:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,7 +468,7 @@ module lmk_tbase
       end else if (!pps_on_q) begin
         pps_next_q <= cfg_i.pps_time;
       end else if (pps_hit) begin
-        pps_next_q <= pps_next_q + cfg_i.pps_period;
+        pps_next_q <= pps_sum;
         pps_q <= cfg_i.pps_width != '0;
         pps_left_q <= cfg_i.pps_width;
       end else if (pps_q) begin
