@@ -18,5 +18,14 @@ ifneq ($(filter $(LMK_UNIT),$(LMK_MACRO_UNITS)),)
   export CORE_UTILIZATION ?= 30
 endif
 export CORE_UTILIZATION ?= 50
+
 export PLACE_DENSITY ?= 0.65
 export MACRO_PLACE_HALO = 10 10
+
+# PINS
+# The register file has 5,465 ports, more than its edge takes on every second track, so its pins
+# take every track.
+LMK_PIN_UNITS = csr
+ifneq ($(filter $(LMK_UNIT),$(LMK_PIN_UNITS)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
