@@ -12,19 +12,18 @@ export PDN_TCL = $(LMK_PNR_DIR)/pdn.tcl
 # FLOORPLAN
 # The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop
 # and the bit synchronizer. These units get a lower utilization, because at 50 % the macro placer
-# found no arrangement with room for the wires between the macros.
+# took minutes to find room between the macros for the wires, and warned of too many still.
 LMK_MACRO_UNITS = rec loop bsync
 ifneq ($(filter $(LMK_UNIT),$(LMK_MACRO_UNITS)),)
   export CORE_UTILIZATION ?= 30
 endif
 export CORE_UTILIZATION ?= 50
-
 export PLACE_DENSITY ?= 0.65
 export MACRO_PLACE_HALO = 10 10
 
 # PINS
-# The register file has 5,465 ports, more than its edge takes on every second track, so its pins
-# take every track.
+# The register file has over 5,000 ports, more than its edge takes on every second track, so its
+# pins take every track.
 LMK_PIN_UNITS = csr
 ifneq ($(filter $(LMK_UNIT),$(LMK_PIN_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
