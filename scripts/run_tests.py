@@ -2,12 +2,13 @@
 """Build and run the test list, and print one line per test and a closing count."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -18,7 +19,7 @@ TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_", "target_")
 # hour with coverage on, where -O1 builds the whole top in about three minutes.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-j", "0", "--x-assign", "unique", "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "--x-assign", "unique", "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 UNIT_BENCHES = {
     "unit_corr": ("dv/unit/corr/corr.f", "tb"),
@@ -81,10 +82,20 @@ def run(cmd, log, timeout, cwd=ROOT):
     return code, time.time() - start
 
 
-def verilate(name, filelists, top, defines=(), coverage=False):
+def cores():
+    """Cores this process may run on, which can be fewer than the machine has."""
+    if hasattr(os, "sched_getaffinity"):
+        return max(1, len(os.sched_getaffinity(0)))
+    return max(1, os.cpu_count() or 1)
+
+
+def verilate(name, filelists, top, defines=(), coverage=False, jobs=None):
     mdir = os.path.join(BUILD, name + ("_cov" if coverage else ""))
     os.makedirs(mdir, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "--Mdir", mdir, "-o", "sim"]
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs or cores()), "--top-module", top, "--Mdir", mdir, "-o", "sim"]
+    # Every bench compiles the same runtime library, so a compiler cache saves all but the first.
+    if shutil.which("ccache"):
+        cmd += ["-MAKEFLAGS", "OBJCACHE=ccache"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     for item in defines:
@@ -113,11 +124,12 @@ def main():
     parser.add_argument("--sim-run", default="", help="simulator command line prefix")
     parser.add_argument("--sim-random-start", default="", help="simulator options for a random start state")
     parser.add_argument("--coverage", action="store_true")
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("LMK_JOBS", max(1, (os.cpu_count() or 2) // 2))),
-                        help="tests run at once after the builds")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("LMK_JOBS", cores())),
+                        help="tests run at once, each on one thread, beside the builds")
     parser.add_argument("--simulator", action="store_true",
                         help="run the unit and top-level tests in the simulator instead of Verilator")
     args = parser.parse_args()
+    jobs = max(1, args.jobs)
 
     started = time.time()
     os.makedirs(BUILD, exist_ok=True)
@@ -128,16 +140,52 @@ def main():
     if args.only:
         entries = [entry for entry in entries if entry[0] == args.only] or [(args.only, 1, 900)]
 
-    built = {}
-    # Builds come first and one at a time, because each one uses every core.
-    for name, _, _ in entries:
+    def bench_of(name):
         if args.simulator and (name in UNIT_BENCHES or name.startswith(TOP_PREFIXES)):
-            continue
-        if name in UNIT_BENCHES and name not in built:
-            flist, top = UNIT_BENCHES[name]
-            built[name] = verilate(name, [flist], top, coverage=args.coverage)
-        elif name.startswith(TOP_PREFIXES) and "top" not in built:
-            built["top"] = verilate("top", ["rtl/lmk_top.f", "dv/tb/lmk_tb.f"], "tb_top", coverage=args.coverage)
+            return None
+        if name in UNIT_BENCHES:
+            return name
+        if name.startswith(TOP_PREFIXES):
+            return "top"
+        return None
+
+    # BUILDS
+    # One build at a time on every core, the top first, because its tests are the longest. Tests
+    # that need no build run beside them, and every other test starts once its own build is done.
+    benches = []
+    for name, _, _ in entries:
+        bench = bench_of(name)
+        if bench is not None and bench not in benches:
+            benches.append(bench)
+    benches.sort(key=lambda bench: bench != "top")
+    built = {}
+    lock = threading.Condition()
+    build_seconds = [0.0]
+
+    def build_all():
+        try:
+            for bench in benches:
+                began = time.time()
+                if bench == "top":
+                    result = verilate("top", ["rtl/lmk_top.f", "dv/tb/lmk_tb.f"], "tb_top", coverage=args.coverage,
+                                      jobs=jobs)
+                else:
+                    flist, top = UNIT_BENCHES[bench]
+                    result = verilate(bench, [flist], top, coverage=args.coverage, jobs=jobs)
+                build_seconds[0] += time.time() - began
+                with lock:
+                    built[bench] = result
+                    lock.notify_all()
+        finally:
+            # A crash of the build thread fails the benches it left, so no test waits for them.
+            with lock:
+                for bench in benches:
+                    if bench not in built:
+                        log = os.path.join(BUILD, f"{bench}_not_built.log")
+                        with open(log, "w") as out:
+                            out.write(f"bench {bench} was not built\n")
+                        built[bench] = (False, "", log)
+                lock.notify_all()
 
     def one(entry):
         name, seed, timeout = entry
@@ -165,9 +213,6 @@ def main():
                 code, _ = run(cmd, log, timeout)
                 ok = code == 0 and check_log(log, name, name not in UNIT_BENCHES)
         elif name in UNIT_BENCHES:
-            flist, top = UNIT_BENCHES[name]
-            if name not in built:
-                built[name] = verilate(name, [flist], top, coverage=args.coverage)
             good, binary, blog = built[name]
             if good:
                 code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+seed={seed}", *cover], log, timeout)
@@ -175,9 +220,6 @@ def main():
             else:
                 log = blog
         elif name.startswith(TOP_PREFIXES):
-            if "top" not in built:
-                built["top"] = verilate("top", ["rtl/lmk_top.f", "dv/tb/lmk_tb.f"], "tb_top",
-                                        coverage=args.coverage)
             good, binary, blog = built["top"]
             if good:
                 code, _ = run([binary, f"+verilator+seed+{seed}", f"+SEED={seed}", f"+TEST={name}", *cover], log, timeout)
@@ -214,27 +256,65 @@ def main():
                 out.write(f"unknown test kind {name}\n")
         return name, ok, log, time.time() - began
 
-    results = []
-    build_seconds = time.time() - started
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for name, ok, log, seconds in pool.map(one, entries):
-            results.append((name, ok, log))
-            if ok:
-                status = "PASS"
-            elif name in known:
-                status = "KNOWN"
-            else:
-                status = "FAIL"
-            reason = f"  ({known[name]})" if status == "KNOWN" else ""
-            print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}  ({seconds:.0f} s)", flush=True)
+    # SCHEDULE
+    # The tests with the longest wall-clock limits start first, so the last ones to finish are
+    # short. Every test is one thread, so as many run at once as there are jobs.
+    waiting = sorted(range(len(entries)), key=lambda index: (-entries[index][2], index))
+    results = {}
 
-    passed = sum(1 for _, ok, _ in results if ok)
-    known_failed = sum(1 for name, ok, _ in results if not ok and name in known)
-    failed = len(results) - passed - known_failed
+    def report(name, ok, log, seconds):
+        if ok:
+            status = "PASS"
+        elif name in known:
+            status = "KNOWN"
+        else:
+            status = "FAIL"
+        reason = f"  ({known[name]})" if status == "KNOWN" else ""
+        print(f"{status:5} {name}{reason}  log: {os.path.relpath(log, ROOT)}  ({seconds:.0f} s)", flush=True)
+
+    def worker():
+        while True:
+            with lock:
+                while True:
+                    ready = [index for index in waiting
+                             if bench_of(entries[index][0]) is None or bench_of(entries[index][0]) in built]
+                    if ready or not waiting:
+                        break
+                    lock.wait()
+                if not ready:
+                    return
+                index = ready[0]
+                waiting.remove(index)
+            try:
+                outcome = one(entries[index])
+            except Exception as error:
+                name, seed, _ = entries[index]
+                log = os.path.join(BUILD, f"{name}_{seed}.log")
+                with open(log, "a") as out:
+                    out.write(f"\nrunner error: {error!r}\n")
+                outcome = (name, False, log, 0.0)
+            with lock:
+                results[index] = outcome
+                report(*outcome)
+
+    builder = threading.Thread(target=build_all)
+    builder.start()
+    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    builder.join()
+
+    outcomes = [results[index] for index in range(len(entries))]
+    passed = sum(1 for _, ok, _, _ in outcomes if ok)
+    known_failed = sum(1 for name, ok, _, _ in outcomes if not ok and name in known)
+    failed = len(outcomes) - passed - known_failed
     if known_failed:
         print(f"{known_failed} listed known issues failed as expected")
     print(f"{passed} passed, {failed} failed")
-    print(f"builds {build_seconds:.0f} s, whole run {time.time() - started:.0f} s with {args.jobs} tests at once")
+    print(f"builds {build_seconds[0]:.0f} s beside the tests, whole run {time.time() - started:.0f} s "
+          f"with {jobs} tests at once")
     return 1 if failed else 0
 
 
