@@ -299,7 +299,7 @@ def main():
 
     builder = threading.Thread(target=build_all)
     builder.start()
-    workers = [threading.Thread(target=worker) for _ in range(jobs)]
+    workers = [threading.Thread(target=worker) for _ in range(min(jobs, len(entries)) or 1)]
     for thread in workers:
         thread.start()
     for thread in workers:
@@ -314,7 +314,7 @@ def main():
         print(f"{known_failed} listed known issues failed as expected")
     print(f"{passed} passed, {failed} failed")
     print(f"builds {build_seconds[0]:.0f} s beside the tests, whole run {time.time() - started:.0f} s "
-          f"with {jobs} tests at once")
+          f"with up to {len(workers)} tests at once")
     return 1 if failed else 0
 
 
