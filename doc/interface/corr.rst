@@ -169,5 +169,5 @@ Whole-design synthesis times the engine's paths with longer wires than the synth
 - The epoch counts from two below to four above the state, and the chips from one below to two above it with their neighbours, are formed beside the pair. Lane 1 and the state after the pair pick from them by the epoch and chip steps of lane 0.
 - The update targets less 0 to 3, and the late rule's three outcomes, are registered with the context swap.
 - The measurement latch registers the lane state of its sample first and formats it a cycle later.
-- The accumulator registers the signed tap terms of both lanes and their sum a cycle ahead. Each 32-bit total then adds its low 12 bits and takes its high part from the total, the total plus one or the total minus one, which are formed beside it.
+- The accumulator registers the signed tap terms of both lanes and their sum a cycle ahead, so its own cycle adds one of them to the total.
 - The skip forms its products by shift and add over the seven bits of the block count, one 32-bit half of each carrier sum per step, then the chip sum, the advance and the raise, thirteen cycles in all.

@@ -120,62 +120,26 @@ module lmk_corr_acc
   // ACCUMULATE
   // A restart on lane 1 keeps only the lane 1 term, and the snapshot of a lane 1 epoch is formed
   // beside the sum.
-  // Each 32-bit sum adds its low 12 bits and picks the high part from the base and the base plus
-  // or minus one, which are formed beside it, so no carry runs through all 32 bits.
-  localparam int unsigned PARTS = 6;
-  localparam int unsigned LOW_W = 12;
-  localparam int unsigned HIGH_W = ACC_W - LOW_W;
-
-  typedef logic [PARTS-1:0][ACC_W-1:0] acc_row_t;
-
-  function automatic logic [ACC_W-1:0] add_split(input logic [ACC_W-1:0] start,
-                                                 input logic [HIGH_W-1:0] up,
-                                                 input logic [HIGH_W-1:0] down,
-                                                 input logic [LOW_W-1:0] term_low,
-                                                 input logic term_negative);
-    logic [   LOW_W:0] low;
-    logic [HIGH_W-1:0] high;
-    low = {1'b0, start[LOW_W-1:0]} + {1'b0, term_low};
-    if (low[LOW_W] == term_negative) begin
-      high = start[ACC_W-1:LOW_W];
-    end else if (low[LOW_W]) begin
-      high = up;
-    end else begin
-      high = down;
-    end
-    return {high, low[LOW_W-1:0]};
-  endfunction
-
-  logic                             restart0;
-  logic                             restart1;
-  acc_row_t                         total_row;
-  acc_row_t                         base_row;
-  acc_row_t                         first_row;
-  acc_row_t                         pair_row;
-  acc_row_t                         first_term_row;
-  acc_row_t                         pair_term_row;
-  logic     [PARTS-1:0][HIGH_W-1:0] base_up;  // high part of the base plus one
-  logic     [PARTS-1:0][HIGH_W-1:0] base_down;
+  logic restart0;
+  logic restart1;
 
   assign restart0 = ev_i.valid && ev_i.restart && !ev_i.lane;
   assign restart1 = ev_i.valid && ev_i.restart && ev_i.lane;
 
   always_comb begin
     base = restart0 ? '0 : total_q[0];
-    base_row = acc_row_t'(base);
-    total_row = acc_row_t'(total_q[0]);
-    first_term_row = acc_row_t'(term_wide[0]);
-    pair_term_row = acc_row_t'(pair_wide);
-    for (int part = 0; part < PARTS; part++) begin
-      base_up[part] = restart0 ? HIGH_W'(1) : total_row[part][ACC_W-1:LOW_W] + 1'b1;
-      base_down[part] = restart0 ? '1 : total_row[part][ACC_W-1:LOW_W] - 1'b1;
-      first_row[part] = add_split(base_row[part], base_up[part], base_down[part],
-                                  first_term_row[part][LOW_W-1:0], first_term_row[part][ACC_W-1]);
-      pair_row[part] = add_split(base_row[part], base_up[part], base_down[part],
-                                 pair_term_row[part][LOW_W-1:0], pair_term_row[part][ACC_W-1]);
-    end
-    after_first = epl_t'(first_row);
-    pair_sum = epl_t'(pair_row);
+    after_first.e_i = base.e_i + term_wide[0].e_i;
+    after_first.e_q = base.e_q + term_wide[0].e_q;
+    after_first.p_i = base.p_i + term_wide[0].p_i;
+    after_first.p_q = base.p_q + term_wide[0].p_q;
+    after_first.l_i = base.l_i + term_wide[0].l_i;
+    after_first.l_q = base.l_q + term_wide[0].l_q;
+    pair_sum.e_i = base.e_i + pair_wide.e_i;
+    pair_sum.e_q = base.e_q + pair_wide.e_q;
+    pair_sum.p_i = base.p_i + pair_wide.p_i;
+    pair_sum.p_q = base.p_q + pair_wide.p_q;
+    pair_sum.l_i = base.l_i + pair_wide.l_i;
+    pair_sum.l_q = base.l_q + pair_wide.l_q;
     snapshot = ev_i.lane ? after_first : total_q[0];
 
     total_new = total_q;
