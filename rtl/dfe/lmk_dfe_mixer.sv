@@ -49,26 +49,11 @@ module lmk_dfe_mixer #(
 
   assign index = phase_q[31:32-INDEX_W];
 
-  // The upper half is summed with and without the carry of the lower half, beside it, so that
-  // synthesis cannot start a 32-bit carry chain at the strobe.
-  localparam int unsigned PHASE_HALF_W = 16;
-
-  logic [  PHASE_HALF_W:0] phase_lower_sum;
-  logic [PHASE_HALF_W-1:0] phase_upper_sum;
-  logic [PHASE_HALF_W-1:0] phase_upper_carry;
-
-  assign phase_lower_sum = {1'b0, phase_q[PHASE_HALF_W-1:0]} + {1'b0, fcw_i[PHASE_HALF_W-1:0]};
-  assign phase_upper_sum = phase_q[31:PHASE_HALF_W] + fcw_i[31:PHASE_HALF_W];
-  assign phase_upper_carry = phase_q[31:PHASE_HALF_W] + fcw_i[31:PHASE_HALF_W] + 1'b1;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
     end else if (valid_i) begin
-      phase_q <= {
-        phase_lower_sum[PHASE_HALF_W] ? phase_upper_carry : phase_upper_sum,
-        phase_lower_sum[PHASE_HALF_W-1:0]
-      };
+      phase_q <= phase_q + fcw_i;
     end
   end
 
