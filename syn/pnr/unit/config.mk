@@ -22,9 +22,10 @@ export PLACE_DENSITY ?= 0.65
 export MACRO_PLACE_HALO = 10 10
 
 # PINS
-# The register file has over 5,000 ports, more than its edge takes on every second track, so its
-# pins take every track.
+# The register file has over 5,000 ports, more than its edge takes on two layers, so its pins take
+# four. With one layer a side on every track, the router left shorts between the pins.
 LMK_PIN_UNITS = csr
 ifneq ($(filter $(LMK_UNIT),$(LMK_PIN_UNITS)),)
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+  export IO_PLACER_H = Metal3 Metal5
+  export IO_PLACER_V = Metal2 Metal4
 endif
