@@ -241,6 +241,7 @@ def main():
         elif name.startswith("py_"):
             script = {
                 "py_regs": "python3 dv/tests/regs/check_header.py",
+                "py_regs_faults": "python3 dv/tests/regs/check_header_faults.py",
                 "py_bounds": "python3 dv/py/fixed_point_bounds.py",
                 "py_loop_bounds": "python3 dv/py/loop_bounds.py",
                 "py_codes": "bash dv/py/run_code_check.sh",
