@@ -199,7 +199,7 @@ pnr-unit:
 	@mkdir -p $(PNR_UNIT_EQ)
 	rm -rf $(PNR_UNIT_WORK)/rtl_$(UNIT) && mkdir -p $(PNR_UNIT_WORK)/rtl_$(UNIT)
 	git archive $(PNR_COMMIT) rtl syn/lmk_unit.sdc | tar -x -C $(PNR_UNIT_WORK)/rtl_$(UNIT)
-	git log -1 --format='%h %cI' $(PNR_COMMIT) -- rtl/$(UNIT) rtl/pkg rtl/common > $(PNR_UNIT_WORK)/lmk_$(UNIT).rtl
+	git log -1 --format='%h %cI' $(PNR_COMMIT) -- rtl/$(UNIT) rtl/pkg rtl/common rtl/include rtl/lmk_pkg.f > $(PNR_UNIT_WORK)/lmk_$(UNIT).rtl
 	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
 	  { echo '-f $(PKG_F)'; ls rtl/$(UNIT)/*_pkg.sv 2>/dev/null; ls rtl/$(UNIT)/*.sv | grep -v '_pkg\.sv$$'; } \
 	    > $(PNR_UNIT_EQ)/lmk_$(UNIT).f && \
