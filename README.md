@@ -51,7 +51,8 @@ Outside CI:
 | --- | --- |
 | `make synth`, `make synth-<unit>`, `make synth-top` | synthesis of each unit against the unit constraints, and of the whole design |
 | `make eqcheck` | equivalence of each unit's synthesized netlist with its RTL |
-| `make pnr`, `make pnr-report`, `make gatelevel`, `make drc` | layout on IHP SG13G2, its figures, gate-level runs of routed netlists and the PDK's DRC (see `syn/pnr/README.rst`) |
+| `make pnr-unit UNIT=<unit>`, `make pnr-units`, `make pnr-unit-report` | the release layout on IHP SG13G2, unit by unit from one config and one SDC, with the proof of each routed netlist against its RTL (see `syn/pnr/README.rst`) |
+| `make pnr`, `make pnr-report`, `make gatelevel`, `make gatelevel-synth`, `make drc` | the hardened and flat layouts of the whole top, their figures, gate-level runs of routed netlists and of the synthesized top, and the PDK's DRC |
 | `make test-full` | long loop and bit synchronization tests at the top level |
 | `make loop-targets` | the closed-loop campaigns and the transmission-time runs |
 | `make acq-targets` | the search budget, the clone during roll and the handover at full length |
@@ -70,7 +71,7 @@ Figures are those of the last run of each target on the final design unless a ro
 | Loop cycles per dump and queue depth, 48 slots at 1 ms | 74 cycles from transfer to commit, queue peak 46 of 96 | 400 cycles, 48 entries | `make loop-targets` |
 | C/N0 estimate against truth | see the table below | within 2 dB, as the loop section states | `make loop-targets` |
 | Search of 2,046 hypotheses by 41 bins over 4 ms | 5,368,874 cycles from the start write to the search interrupt at the top level (5,368,895 in the unit testbench), true cell found | 5.5 M cycles | `make acq-targets` |
-| Clone onto the neighboring antenna during 4 rpm roll | phase lock 5.20 ms after the target starts, but the run fails its record comparison with the clone model (see the known issues) | 20 ms | `make acq-targets` |
+| Clone onto the neighboring antenna during 4 rpm roll | phase lock 5.20 ms after the target starts, every record equal to the clone model's, no jump in the epoch count | 20 ms | `make acq-targets` |
 | Acquisition to tracking handover | found in a full-window search, armed from the result, phase lock 3.48 ms after the start block | locks | `make acq-targets` |
 | Loops closed by the host model | software-loop slots hold lock over the last 50 ms of a 60 ms run, records bit-exact (run before the registered unit boundaries; the 20 ms version is in the test list) | lock over 50 ms | `make test-full` |
 | Bit-exact dumps, partials and TIC latches, 48 slots of GPS and GLONASS on four antennas, against the reference model | no mismatch over 4.35 ms, every measurement record of a TIC on the same sample | bit-exact, zero skew | `make test-one TEST=track_all48` |
@@ -78,8 +79,9 @@ Figures are those of the last run of each target on the final design unless a ro
 | Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (15 checks) | | `make test-one TEST=py_loop_bounds` |
 | Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | | `make test-one TEST=py_codes` |
 
-The loop targets were measured on the closed-loop bench, which drives the loop RTL from its own per-sample engine model fed by band samples generated from truth.
-The top-level transmission-time runs (`sim_target_ttime`, `sim_target_ttime_sigma` in `make loop-targets`) were not run on the final design; their 34 ms version passes in the test list.
+The loop campaigns run on the closed-loop bench, which drives the loop RTL from its own per-sample engine fed by band samples generated from truth.
+That engine is compared with the shared reference model on every run of the 45 dB-Hz campaign (3,807 dumps and 10,000 latches, no difference).
+The top-level transmission-time runs of `make loop-targets` pass on the final design in the simulator: `sim_target_ttime` reads GPS 0.268 ns and GLONASS 0.825 ns peak in the noiseless steady state, and `sim_target_ttime_sigma` a standard deviation of 2.503 ns (GPS) and 4.558 ns (GLONASS) at 45 dB-Hz.
 
 C/N0 estimate (mean reading in dB-Hz) against the truth, closed loop, by integration length:
 
@@ -103,50 +105,54 @@ Noise alone reads 8.6 dB-Hz on average at 1 ms and 23.3 dB-Hz at 5 ms, under the
 | Equivalence of each unit's synthesized netlist with its RTL | 11 of 11 proved, the SRAM macros compared at their pins | `make eqcheck` |
 | Elaboration with the chip rules | no latch, loop, undriven or multiply driven net | `make elab` |
 
-Equivalence check times (one run, four threads, on a loaded machine):
+Equivalence check of the final design (one run of every unit, four threads, on a machine loaded by other runs):
 
 | Unit | Cells | Result | Seconds |
 | --- | --- | --- | --- |
-| lmk_dfe | 31,260 | proved | 92 |
-| lmk_cgen | 2,137 | proved | 8 |
-| lmk_tbase | 7,362 | proved | 22 |
-| lmk_rec | 8,236 | proved | 30 |
-| lmk_sched | 201,461 | proved | 379 |
-| lmk_corr | 35,914 | proved | 64 |
-| lmk_csr | 18,500 | proved | 42 |
-| lmk_loop | 47,026 | proved | 163 |
-| lmk_bsync | 71,565 | proved | 104 |
-| lmk_snap | 7,058 | proved | 17 |
-| lmk_acq | 86,591 | proved | 94 |
+| lmk_dfe | 31,260 | proved | 36 |
+| lmk_cgen | 2,137 | proved | 4 |
+| lmk_tbase | 7,590 | proved | 9 |
+| lmk_rec | 8,208 | proved | 10 |
+| lmk_sched | 201,461 | proved | 114 |
+| lmk_corr | 36,040 | proved | 30 |
+| lmk_csr | 18,500 | proved | 16 |
+| lmk_loop | 49,355 | proved | 40 |
+| lmk_bsync | 71,565 | proved | 37 |
+| lmk_snap | 7,058 | proved | 10 |
+| lmk_acq | 86,591 | proved | 36 |
 
-The equivalence runs predate the last changes to the record writer (the write response ready) and the loop's input stage, which `make eqcheck` has not checked since.
-
-Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock, by the synthesis tool's layout estimate.
+Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock.
+The slack is given twice: by the synthesis tool's layout estimate, which is its own verdict on the clock, and by its timing of the mapped netlist before placement.
 Each unit is synthesized alone against the unit constraints (`syn/lmk_unit.sdc`), which leave an output 1.75 ns and give an input what a registered neighbor leaves, so a unit that meets alone keeps its boundary inside the whole design.
 
-| Unit | Cells | Slack | Target |
-| --- | --- | --- | --- |
-| lmk_dfe | 31,260 | +0.27 ns | `make synth-dfe` |
-| lmk_cgen | 2,137 | +0.85 ns | `make synth-cgen` |
-| lmk_sched | 201,461 | +0.007 ns | `make synth-sched` |
-| lmk_corr | 35,914 | +0.06 ns | `make synth-corr` |
-| lmk_tbase | 7,362 | +0.10 ns | `make synth-tbase` |
-| lmk_rec | 8,208 | +0.36 ns | `make synth-rec` |
-| lmk_csr | 18,500 | +0.08 ns | `make synth-csr` |
-| lmk_loop | 46,661 | +0.52 ns | `make synth-loop` |
-| lmk_bsync | 71,565 | +0.01 ns | `make synth-bsync` |
-| lmk_snap | 7,058 | +0.37 ns | `make synth-snap` |
-| lmk_acq | 86,591 | +0.19 ns | `make synth-acq` |
-| lmk_top | 1,035,988 | -1.04 ns (netlist timing -3.15 ns, total -4,004 ns) | `make synth-top` |
+| Unit | Cells | Slack by the estimate | Netlist WNS / TNS | Target |
+| --- | --- | --- | --- | --- |
+| lmk_dfe | 31,260 | +0.27 ns | -2.17 / -8.3 ns | `make synth-dfe` |
+| lmk_cgen | 2,137 | +0.85 ns | +1.40 ns | `make synth-cgen` |
+| lmk_sched | 201,461 | +0.007 ns | +0.84 ns | `make synth-sched` |
+| lmk_corr | 36,040 | +0.14 ns | -1.06 / -60 ns | `make synth-corr` |
+| lmk_tbase | 7,590 | +0.02 ns | -1.86 / -57 ns | `make synth-tbase` |
+| lmk_rec | 8,208 | +0.36 ns | -0.92 / -4.9 ns | `make synth-rec` |
+| lmk_csr | 18,500 | +0.08 ns | +1.11 ns | `make synth-csr` |
+| lmk_loop | 49,355 | +0.13 ns | -2.35 / -234 ns | `make synth-loop` |
+| lmk_bsync | 71,565 | +0.01 ns | +0.18 ns | `make synth-bsync` |
+| lmk_snap | 7,058 | +0.37 ns | +0.33 ns | `make synth-snap` |
+| lmk_acq | 86,591 | +0.19 ns | +0.64 ns | `make synth-acq` |
+| lmk_top | 1,039,754 | -0.78 ns | -2.81 / -2,687 ns | `make synth-top` |
 
 Every unit drives its outputs from flops, and the front-end pins pass one register at the top.
-The whole design misses the clock.
-Its best run, on the design before the last loop and record changes, met by +0.01 ns by the estimate, with the netlist's own timing at -3.27 ns.
-On the final design the latest path is the loop's multiplier (`u_loop.u_core.u_disc.u_mul`), which meets by +0.52 ns in the loop alone, and the netlist timing of the whole is about 3 ns short on deep paths in the loop and the engines' block counters.
+Every unit meets the clock alone by the estimate, and the whole design misses it by 0.78 ns.
+The latest path of the whole is the loop's lock detector sum (`u_loop.u_core.u_lock.change_part_q` to `diff_new_q`).
+The netlist timing of the whole is 2.81 ns short, on the engines' NCO recurrence (`u_corr.u_nco`), the lock detector sum, the GLONASS mixer's phase, the scheduler's round count into the NCO rate, and the register file's PPS period into the time base.
+Its best run, on an earlier design, met by +0.01 ns by the estimate, and small RTL changes move the estimate of the whole between -0.78 and -2.44 ns.
 
 The layout and its figures are in `syn/pnr/README.rst`.
-The correlator engine, hardened as a macro, and the code generator alone each close setup and hold at both corners with no DRC or antenna fault from the router, and both pass their own testbenches at gate level from unknown values.
-The whole design has not been laid out to the end.
+The block is far past 40,000 cells, so the release layout takes each of the eleven units whole, from one config and one SDC (`make pnr-units`, figures by `make pnr-unit-report`).
+Every unit is routed with no unrouted net, no DRC fault from the router and no antenna fault, and the routed netlist of every unit is proved equal to its RTL.
+Nine units close setup and hold at both corners.
+The loop and bit synchronization miss setup at the slow corner by 0.44 and 0.39 ns, only on paths from registers to their output ports, whose clock arrives 1.4 to 3.0 ns late on their large macro-filled dies against the 1 ns that the SDC allows, and the bit synchronization misses hold at the fast corner by 0.008 ns on one path into its SRAM.
+The whole top has not been laid out, so the routes between units and the clock tree across the block are not measured.
+The synthesized netlist of the whole design passes `sys_reg_reset` from unknown values in the simulator, with every control output known on all 16,286 cycles after reset (`make gatelevel-synth`).
 
 ## Known issues
 
@@ -154,21 +160,23 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 
 | Item | Reason |
 | --- | --- |
-| Whole-design synthesis | misses the 12.5 ns clock by 1.04 ns on the final design (best run +0.01 ns), and the netlist's own timing by 3.15 ns, on the loop's multiplier and deep adder paths; two attempts were made |
-| Layout of the whole design | the flat run was stopped after 26.5 minutes and the hardened top after 47 minutes, both in global placement, so setup, hold, DRC, antenna, area and power of the whole design are not measured, and the top-level gate-level run and the top's DRC have not run; two attempts were made (see `syn/pnr/README.rst`) |
+| Whole-design synthesis | misses the 12.5 ns clock by 0.78 ns by the estimate and by 2.81 ns by the netlist timing (`make synth-top`), on the loop's lock detector sum, the engines' NCO recurrence, the GLONASS mixer's phase and two paths between units; every unit meets alone by the estimate, and five units (front end, engine, time base, record unit, loop) are short by the netlist timing alone; two attempts were made |
+| Layout | every unit is laid out whole (`make pnr-units`), but the loop and bit synchronization miss setup at the slow corner by 0.44 and 0.39 ns on their output ports and the bit synchronization misses hold at the fast corner by 0.008 ns; the whole top is not laid out (the flat and hardened runs stopped in global placement within the hour), so the routes between units are not measured, and the PDK's DRC was not run on the unit layouts |
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
 | C/N0 below 35 dB-Hz | in the closed loop the estimate reads up to 8.2 dB low (GPS at 20 ms and 25 dB-Hz) because the loop's own phase noise lowers the lag-one correlation, so the 2 dB of the loop section is met from 35 dB-Hz up only, and the C/N0 campaign of `make loop-targets` fails |
 | sim_loop_signal_loss_20ms | design and model agree on all 9 records, but the slot armed on the truth at 45 dB-Hz is not locked after nine 20 ms dumps, so the signal is never switched off and the loss rules are not reached |
-| acq_clone_lock_full | the clone status shows done where the clone model still waits for the capture, and the target differs from its first dump by a few counts; which follows the capture and postponement rules of the tracking section is not decided |
 | `make test-full` | not run in full on the final design (its GLONASS time-mark run alone takes hours); the GPS bit-sync and pull-in runs pass, and the GLONASS time mark is reached only there |
-| Closed-loop bench engine | the bench keeps its own per-sample engine model; the shared model elaborates in Verilator but runs on the whole design's strobes and rounds, and was not fitted to the bench |
+| Closed-loop bench engine | the campaigns of `make loop-targets` run on the bench's own engine; the shared model is wired into the bench and agrees with it on every dump and latch of the 45 dB-Hz campaign, but in Verilator it takes about five times the CPU time (the model's per-sample loop reads slot fields through a class handle), which would put `unit_loop_closed` over its limit; the comparison covers 1 and 5 ms integration only, not 10 or 20 ms or partials |
 | Mutants that no test can kill | row 3 is waived with its reason in `dv/mutants/waivers.csv`, and rows 47, 49, 72, 73, 94, 96, 102 and 106 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv` |
 | Code loop settling | the slow DLL integrator that removes the rounding bias settles with a time constant of about 4.5 s, so the mean code error at 45 dB-Hz reaches 18 ns (GPS) and 34 ns (GLONASS) over 500 ms while the standard deviation stays within the target |
 | A refused loop commit for a slot disabled with its dump still queued | raises an error record and the refused flag, as the connections section states (design review R4-10) |
 | Bit synchronization corners | the three corners (a mode commit across the epoch wrap, a re-arm with a commit in flight, a full symbol record queue) are checked in the unit testbench; only the first is reached at the top level |
-| CI time on a machine of two cores | estimated at about two and a quarter hours with the runner's one test at a time there (the list takes about 130 minutes of single-test time, led by the Verilator runs of the top-level loop tests at 8 to 16 minutes each), so over the 120-minute limit; on eight cores the whole run takes about an hour |
+| CI time on a machine of two cores | estimated at about 92 minutes from per-step CPU times (the list takes about 80 minutes with two tests at once beside the builds, led by the Verilator runs of the top-level loop tests at 8 to 16 minutes each), under the 120-minute limit but not measured as a whole run on two cores |
 | Record sequence wrap | after 2^32 dropped records the host sees a repeated sequence number, the 32-bit limit of the records section |
 | Error code 7 | a dump dropped by a full loop queue reaches the record unit only in the record proof and the loop's unit testbench, because the budget keeps the queue from filling at the top level |
+| Sticky flags not reached at the top level | FAULT needs a double-bit error in the slot context, which no pin can plant, and RESYNC_LOST cannot arise from the pins because every round replays the newest block; both are checked in the scheduler's unit testbench only |
+| Clone capture from a repeated GPS block | the capture from the store of a repeated GPS block is checked at the top level (acq_clone_repeat) but has no case in the scheduler's unit testbench |
+| Scheduler unit testbench start state | the scheduler's unit testbench starts from zeroed state; the random start state is checked at the top level in the simulator only (sim_sys_random_start) |
 
 
 ## Layout
