@@ -164,7 +164,8 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Layout | every unit is laid out whole (`make pnr-units`), but the loop and bit synchronization miss setup at the slow corner by 0.44 and 0.39 ns on their output ports and the bit synchronization misses hold at the fast corner by 0.008 ns; the whole top is not laid out (the flat and hardened runs stopped in global placement within the hour), so the routes between units are not measured, and the PDK's DRC was not run on the unit layouts |
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
 | C/N0 below 35 dB-Hz | in the closed loop the estimate reads up to 8.2 dB low (GPS at 20 ms and 25 dB-Hz) because the loop's own phase noise lowers the lag-one correlation, so the 2 dB of the loop section is met from 35 dB-Hz up only, and the C/N0 campaign of `make loop-targets` fails |
-| sim_loop_signal_loss_20ms | design and model agree on all 9 records, but the slot armed on the truth at 45 dB-Hz is not locked after nine 20 ms dumps, so the signal is never switched off and the loss rules are not reached |
+| Loss of the signal at 20 ms integration | at 45 dB-Hz phase lock takes about 90 dumps (1.8 s) to clear after the signal goes, and power lock from a settled reading at the worked 26 dB-Hz threshold an estimated 160 dumps, so a loss is reported long after the half second of LOSS_TIME; the short test-list run (sim_loop_signal_loss_20ms) checks the loss rules through power lock alone, and only `make test-full` (sim_loop_signal_loss_20ms_full) waits for phase lock to clear |
+| C/N0 after lock at 20 ms | the first tracking dump takes its power difference against the dump before the first carrier step, so the reading at lock is about 10 dB low (34.4 against 45 dB-Hz) and comes within 2 dB only after an estimated 70 dumps |
 | `make test-full` | not run in full on the final design (its GLONASS time-mark run alone takes hours); the GPS bit-sync and pull-in runs pass, and the GLONASS time mark is reached only there |
 | Closed-loop bench engine | the campaigns of `make loop-targets` run on the bench's own engine; the shared model is wired into the bench and agrees with it on every dump and latch of the 45 dB-Hz campaign, but in Verilator it takes about five times the CPU time (the model's per-sample loop reads slot fields through a class handle), which would put `unit_loop_closed` over its limit; the comparison covers 1 and 5 ms integration only, not 10 or 20 ms or partials |
 | Mutants that no test can kill | row 3 is waived with its reason in `dv/mutants/waivers.csv`, and rows 47, 49, 72, 73, 94, 96, 102 and 106 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv` |
