@@ -20,6 +20,7 @@ package sched_tb_pkg;
   typedef struct {
     int         due;
     ctx_store_t store;
+    bit         repeated;  // for a bus block the slot has already processed
   } pending_store_t;
 
   // Source words of the engine model's next write-back of a slot
@@ -33,6 +34,7 @@ package sched_tb_pkg;
     bit                 behind;
     bit [SPACING_W-1:0] spacing;
     bit                 wipe;
+    bit                 repeated;   // a bus block already processed, other fields unused
   } store_override_t;
 
   typedef enum int {
@@ -173,6 +175,7 @@ package sched_tb_pkg;
     int clone_capture_cycle;
     int clone_capture_next_block;
     int clone_postponed;
+    int clone_repeat_captures;  // captures from the store of a block already processed
     int clone_latency_max;
     int clone_event_cycle[NUM_SLOT];
 
@@ -424,6 +427,7 @@ package sched_tb_pkg;
       if (mode[s] == ENGINE_SILENT) return;
       p.due = now + $urandom_range(STORE_MAX, STORE_MIN);
       p.store = '0;
+      p.repeated = 0;
       p.store.valid = 1;
       p.store.slot = l.slot;
       ctrl = ctx_ctrl_t'(l.ctx[4*64+:64]);
@@ -435,6 +439,13 @@ package sched_tb_pkg;
         p.store.events.start_missed = 1;
       end else if (l.state == SLOT_RUNNING && mode[s] == ENGINE_RESYNC) begin
         p.store.events.resync_lost = 1;
+      end else if (l.state == SLOT_RUNNING && overrides[s].size() > 0 && overrides[s][0].repeated)
+          begin
+        // a bus block already processed, so the words go back as loaded
+        overrides[s].delete(0);
+        p.store.write = 1;
+        p.store.state = ctx_state_t'(l.ctx[64+:4*64]);
+        p.repeated = 1;
       end else begin
         p.store.write = 1;
         if (l.state == SLOT_ARMED) begin
@@ -477,16 +488,17 @@ package sched_tb_pkg;
       for (int e = 0; e < NUM_ENGINE; e++) begin
         ctx_store_t st = '0;
         if (stores[e].size() > 0 && stores[e][0].due == now) begin
-          st = stores[e].pop_front().store;
-          apply_store(st);
+          pending_store_t p = stores[e].pop_front();
+          st = p.store;
+          apply_store(st, p.repeated);
         end
         vif.store[e] <= st;
       end
     endfunction
 
-    function void apply_store(ctx_store_t st);
+    function void apply_store(ctx_store_t st, bit repeated);
       int s = st.slot;
-      clone_capture(st);
+      clone_capture(st, repeated);
       held[s] = 0;
       last_store[s] = now;
       if (st.write && state[s] != SLOT_FAULTED) begin
@@ -864,8 +876,9 @@ package sched_tb_pkg;
       endcase
     endfunction
 
-    // Called for every store as the design accepts it
-    function void clone_capture(ctx_store_t st);
+    // Called for every store as the design accepts it. The store of a repeated block is a
+    // write-back like any other.
+    function void clone_capture(ctx_store_t st, bit repeated);
       ctx_param_t sp;
       longint code_length;
       longint x;
@@ -879,6 +892,7 @@ package sched_tb_pkg;
         clone_postponed++;
         return;
       end
+      if (repeated) clone_repeat_captures++;
       clone_phase = CLONE_CAPTURED;
       clone_capture_cycle = now;
       clone_compute(st, sp);
@@ -1622,6 +1636,7 @@ package sched_tb_pkg;
       o.behind = 0;
       o.spacing = 3'($urandom);
       o.wipe = 1'($urandom);
+      o.repeated = 0;
       return o;
     endfunction
 
@@ -1675,6 +1690,10 @@ package sched_tb_pkg;
       expect_eq(what, clone_flags, 4'b0010);
       overrides[source].delete();
     endtask
+
+    function bit [63:0] bank_data(int s, int w);
+      return vif.mem[engine_of(s)][addr_of(s, w)][63:0];
+    endfunction
 
     // Words of a slot in the banks, compared with the model
     function void check_slot_words(int s, string what);
@@ -1814,6 +1833,15 @@ package sched_tb_pkg;
       int second;
       int helper;
       int report_phase;
+      int repeat_target;
+      int captures;
+      bit [15:0] block_n;
+      store_override_t repeat_block;
+      ctx_ctrl_t source_ctrl;
+      ctx_param_t target_param;
+      ctx_rates_t target_rates;
+      longint x;
+      bit [63:0] phase;
 
       glo_source = free_slot();
       avoid.push_back(glo_source);
@@ -1969,8 +1997,53 @@ package sched_tb_pkg;
       c.int_len = 20;
       clone(c, '{done: 1, default: 0}, "random source words");
       check_slot_words(target, "random source words");
+
+      // a GPS source loaded for a bus block that it has already processed
+      // The clone starts after that load, so the store of the repeated block, which carries the
+      // words of block n as loaded, is the capture. The store of block n itself follows it.
+      repeat_target = free_slot(avoid);
+      avoid.push_back(repeat_target);
+      captures = clone_repeat_captures;
+      after_store(gps_source);
+      o = source_words(200, $urandom, 32'h0100_0000);
+      overrides[gps_source].push_back(o);
+      repeat_block = source_words(0, 0, 0);
+      repeat_block.repeated = 1;
+      overrides[gps_source].push_back(repeat_block);
+      overrides[gps_source].push_back(source_words(900, $urandom, 32'h0200_0000));
+      after_store(gps_source);
+      source_ctrl = ctx_ctrl_t'(mem[gps_source][CTX_CTRL]);
+      block_n = source_ctrl.next_block;
+      while (!held[gps_source]) @(negedge vif.clk_i);
+      c = clone_request(gps_source, repeat_target);
+      c.code_offset = 0;
+      clone(c, '{done: 1, default: 0}, "repeated block");
+      expect_eq("repeated block: captures from the repeated store",
+                clone_repeat_captures - captures, 1);
+      target_param = ctx_param_t'(bank_data(repeat_target, CTX_PARAM));
+      target_rates = ctx_rates_t'(bank_data(repeat_target, CTX_RATES));
+      target_code = ctx_code_t'(bank_data(repeat_target, CTX_CODE));
+      target_ctrl = ctx_ctrl_t'(bank_data(repeat_target, CTX_CTRL));
+      x = (longint'(200) << 32) + longint'(o.code.frac) + 64 * longint'(o.rates.code_rate);
+      phase = {o.carr.cycles, o.carr.frac} + 64'(64 * longint'($signed(o.rates.carr_rate))) +
+          64'(longint'(c.carr_offset));
+      expect_eq("repeated block: target start block", target_param.start_block, 16'(block_n + 1));
+      expect_eq("repeated block: target next block", target_ctrl.next_block, 16'(block_n + 1));
+      expect_eq("repeated block: target epoch", target_code.epoch, o.code.epoch);
+      expect_eq("repeated block: target code fraction", target_code.frac, x[31:0]);
+      expect_eq("repeated block: target chip", target_ctrl.chip, x[41:32]);
+      expect_eq("repeated block: target ms_in_bit", target_ctrl.ms_in_bit, o.ms_in_bit);
+      expect_eq("repeated block: target code rate", target_rates.code_rate, o.rates.code_rate);
+      expect_eq("repeated block: target carrier rate", target_rates.carr_rate,
+                32'(o.rates.carr_rate + c.freq_offset));
+      expect_eq("repeated block: target carrier phase", bank_data(repeat_target, CTX_CARR), phase);
+      check_slot_words(repeat_target, "repeated block");
+      simple_op(SLOT_OP_DISABLE, repeat_target);
+      wait_state(repeat_target, SLOT_IDLE);
+
       $display("clone: %0d write-backs postponed, at most %0d cycles from capture to end",
                clone_postponed, clone_latency_max);
+      $display("clone: %0d captures from the store of a repeated block", clone_repeat_captures);
       cycles(3 * ROUND);
       check_memory("clone");
       check_counters("clone");
