@@ -362,4 +362,5 @@ The tests cover initialization from a random state, host write and read round tr
 They also cover a pulse on cycle 0 of the round begun for a waiting block, pulses on cycle 0 of every following round, which pass over nothing because each round before replayed the waiting block, and second pulses, also on cycle 255, after a pulse on cycle 0.
 For hardware commits they cover each refusal on both ports (generation, idle slot, pending channel, host-owned channel) and a slot number past 47 on the rate port, a host commit into an owned channel, the host and both ports requesting in the same cycle, and rate commits answered on round cycles 189 and 190 beside competing requests.
 For the clone they cover every rejection, an idle source, capture at the next write-back, postponement by a pending epoch and by an advance that reaches the epoch exactly, a one-chip borrow and carry with the ms-in-bit wrapping, a source with behind set, a clone of a cloned GPS slot, the reserved target, a start while busy, a target with its fault record due, a source disabled or faulted before the capture, and the event's fields and timing.
+They also start a clone of a GPS source after its load for a bus block that it has already processed, and check that the store of that repeated block, which carries the words as loaded, is the capture and gives the target's words and start block. The testbench prints and checks the number of such captures.
 One case of the abort rule is not produced by the testbench: a source faulted, on the edge that accepts its store, by a read that began just before the store. The clone must then still capture that store, and nothing checks that it does.
