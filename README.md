@@ -176,7 +176,6 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Record sequence wrap | after 2^32 dropped records the host sees a repeated sequence number, the 32-bit limit of the records section |
 | Error code 7 | a dump dropped by a full loop queue reaches the record unit only in the record proof and the loop's unit testbench, because the budget keeps the queue from filling at the top level |
 | Sticky flags not reached at the top level | FAULT needs a double-bit error in the slot context, which no pin can plant, and RESYNC_LOST cannot arise from the pins because every round replays the newest block; both are checked in the scheduler's unit testbench only |
-| Clone capture from a repeated GPS block | the capture from the store of a repeated GPS block is checked at the top level (acq_clone_repeat) but has no case in the scheduler's unit testbench |
 | Scheduler unit testbench start state | the scheduler's unit testbench starts from zeroed state; the random start state is checked at the top level in the simulator only (sim_sys_random_start) |
 
 
