@@ -107,6 +107,9 @@ class lmk_model_slot;
 
   bit              record_samples;
 
+  static int       rot_cos[32];        // carrier rotator, filled by the track
+  static int       rot_sin[32];
+
   function new(int unsigned index);
     this.index = index;
     state = SLOT_IDLE;
@@ -127,6 +130,49 @@ class lmk_model_slot;
   function bit [MS_W-1:0] ms_current();
     if (last_raised != epoch) return (ms_in_bit + MS_IN_BIT - 1) % MS_IN_BIT;
     return ms_in_bit;
+  endfunction
+
+  // SAMPLE PROCESSING
+  // Runs the samples from first on up to the next one that raises an epoch or is in stops, and
+  // returns that sample, or BLOCK_LEN.
+  function int run_quiet(lmk_model_dfe front, longint unsigned block_start, int first,
+                         bit [BLOCK_LEN-1:0] stops);
+    for (int k = first; k < BLOCK_LEN; k++) begin
+      if ($signed(epoch - last_raised) > 0 || stops[k]) return k;
+      step(front, block_start + k);
+    end
+    return BLOCK_LEN;
+  endfunction
+
+  function void step(lmk_model_dfe front, longint unsigned n);
+    if (started) correlate(front.sample(band, n));
+    if (started && record_samples) samples_seen.push_back(n);
+    carr += sext_rate(carr_rate);
+    code_add(longint'(code_rate));
+  endfunction
+
+  function void correlate(iq_t s);
+    int k = int'(carr[31:27]);
+    int si = int'(s.i);
+    int sq = int'(s.q);
+    int ri = si * rot_cos[k] + sq * rot_sin[k];
+    int rq = sq * rot_cos[k] - si * rot_sin[k];
+    int unsigned length = code_length();
+    longint unsigned offset = (spacing == 0 ? 8 : spacing) * (longint'(1) << 29);
+    int unsigned early = (chip + int'((longint'(frac) + offset) >> 32)) % length;
+    int unsigned late_chip = (longint'(frac) >= offset) ? chip : (chip + length - 1) % length;
+    int sign[3];
+    if (band == BAND_GLO && wipe && ms_current() >= 10) begin
+      ri = -ri;
+      rq = -rq;
+    end
+    sign[0] = lmk_model_code::chip(band, prn, early) ? -1 : 1;
+    sign[1] = lmk_model_code::chip(band, prn, chip) ? -1 : 1;
+    sign[2] = lmk_model_code::chip(band, prn, late_chip) ? -1 : 1;
+    for (int t = 0; t < 3; t++) begin
+      total[2 * t] += sign[t] * ri;
+      total[2 * t + 1] += sign[t] * rq;
+    end
   endfunction
 
   // CODE PHASE ARITHMETIC

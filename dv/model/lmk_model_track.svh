@@ -87,17 +87,14 @@ class lmk_model_track;
   int unsigned      hw_refused;             // hardware commits the scheduler refuses
   longint unsigned  phase_id;               // round and phase being processed
 
-  static int        rot_cos[32];
-  static int        rot_sin[32];
-
   function new();
     foreach (dfe[a]) dfe[a] = new();
     loop = new();
     bsync = new();
     foreach (slots[s]) slots[s] = new(s);
     for (int k = 0; k < 32; k++) begin
-      rot_cos[k] = round_away(6.0 * $cos(2.0 * 3.14159265358979323846 * k / 32.0));
-      rot_sin[k] = round_away(6.0 * $sin(2.0 * 3.14159265358979323846 * k / 32.0));
+      lmk_model_slot::rot_cos[k] = round_away(6.0 * $cos(2.0 * 3.14159265358979323846 * k / 32.0));
+      lmk_model_slot::rot_sin[k] = round_away(6.0 * $sin(2.0 * 3.14159265358979323846 * k / 32.0));
     end
     lmk_model_code::build();
   endfunction
@@ -335,6 +332,10 @@ class lmk_model_track;
     bit old_mode = slot.mode_applied;
     int unsigned length = slot.code_length();
     int unsigned d = slot.decimation();
+    longint unsigned first = block * BLOCK_LEN;
+    lmk_model_dfe front = dfe[slot.antenna];
+    bit [BLOCK_LEN-1:0] stops = '0;     // samples that a tic latches
+    int k;
 
     rate_req = request(slot, 1, copy, rate_c);
     mode_req = request(slot, 0, copy, mode_c);
@@ -379,8 +380,18 @@ class lmk_model_track;
       mode_pending = 0;
     end
 
-    for (int k = 0; k < BLOCK_LEN; k++) begin
-      longint unsigned n = block * BLOCK_LEN + k;
+    // SAMPLES
+    // The slot runs the samples that raise no epoch and carry no latch on its own, and hands back
+    // the next one for the steps below. Its loop reads its fields without a class handle, which the
+    // simulator would otherwise copy, with an atomic count, on every access.
+    foreach (tics[t]) begin
+      if (!tics[t].closed && tics[t].tic.sample >= first * d && tics[t].tic.sample < (first + BLOCK_LEN) * d &&
+          (tics[t].tic.sample - first * d) % d == 0)
+        stops[(tics[t].tic.sample - first * d) / d] = 1'b1;
+    end
+    k = slot.run_quiet(front, first, 0, stops);
+    while (k < BLOCK_LEN) begin
+      longint unsigned n = first + k;
       longint unsigned input_sample = n * d;
       bit epoch_sample = 0;
       bit was_started = slot.started;
@@ -455,13 +466,9 @@ class lmk_model_track;
         if (tics[t].tic.sample == input_sample && !tics[t].closed) latch(slot, t, done);
       end
 
-      // CORRELATION
-      if (slot.started) correlate(slot, dfe[slot.antenna].sample(slot.band, n));
-      if (slot.started && slot.record_samples) slot.samples_seen.push_back(n);
-
-      // ADVANCE
-      slot.carr += slot.sext_rate(slot.carr_rate);
-      slot.code_add(longint'(slot.code_rate));
+      // CORRELATION AND ADVANCE
+      slot.step(front, n);
+      k = slot.run_quiet(front, first, k + 1, stops);
     end
     slot.next_block = block + 1;
     note_applied(slot, old_rate, old_mode, phase_start);
@@ -628,31 +635,6 @@ class lmk_model_track;
     if (!rate && !slot.mode_hw) return 0;
     req = rate ? slot.rate_commits.size() % 2 : slot.mode_commits.size() % 2;
     return req == (rate ? slot.rate_applied : slot.mode_applied);
-  endfunction
-
-  function void correlate(lmk_model_slot slot, iq_t s);
-    int k = int'(slot.carr[31:27]);
-    int si = int'(s.i);
-    int sq = int'(s.q);
-    int ri = si * rot_cos[k] + sq * rot_sin[k];
-    int rq = sq * rot_cos[k] - si * rot_sin[k];
-    int unsigned length = slot.code_length();
-    longint unsigned offset = (slot.spacing == 0 ? 8 : slot.spacing) * (longint'(1) << 29);
-    int unsigned early = (slot.chip + int'((longint'(slot.frac) + offset) >> 32)) % length;
-    int unsigned late_chip = (longint'(slot.frac) >= offset) ? slot.chip :
-                             (slot.chip + length - 1) % length;
-    int sign[3];
-    if (slot.band == BAND_GLO && slot.wipe && slot.ms_current() >= 10) begin
-      ri = -ri;
-      rq = -rq;
-    end
-    sign[0] = lmk_model_code::chip(slot.band, slot.prn, early) ? -1 : 1;
-    sign[1] = lmk_model_code::chip(slot.band, slot.prn, slot.chip) ? -1 : 1;
-    sign[2] = lmk_model_code::chip(slot.band, slot.prn, late_chip) ? -1 : 1;
-    for (int t = 0; t < 3; t++) begin
-      slot.total[2 * t] += sign[t] * ri;
-      slot.total[2 * t + 1] += sign[t] * rq;
-    end
   endfunction
 
   // MEASUREMENT LATCH
