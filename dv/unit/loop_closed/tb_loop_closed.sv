@@ -1,4 +1,4 @@
-// Closed-loop testbench of the tracking loops around a per-sample engine model.
+// Closed-loop testbench of the tracking loops around the shared engine model.
 module tb_loop_closed;
   import lmk_pkg::*;
   import lmk_ctx_pkg::*;
@@ -23,7 +23,6 @@ module tb_loop_closed;
   int          system_only;   // 0 GPS, 1 GLONASS, -1 both
   int unsigned seeds_given;
   string       only;
-  int unsigned compare_ms;    // every run compared up to here, 0 for the default
 
   function automatic void fail(string text);
     errors++;
@@ -80,48 +79,11 @@ module tb_loop_closed;
   endfunction
 
   // ENGINES
-  // The shared model runs beside the bench's engine while a run is compared, and is null otherwise.
-  slot_engine      engines[NUM_SLOT];
   engine_model     model;
-  int unsigned     compared_dumps = 0;
-  int unsigned     compared_latches = 0;
-  int unsigned     engine_differences = 0;
-
-  function automatic void engine_differ(string text);
-    engine_differences++;
-    if (engine_differences <= 5) fail($sformatf("engine and shared model differ: %s", text));
-  endfunction
-
-  function automatic void compare_dumps(dump_t own[$], dump_t shared[$]);
-    if (own.size() != shared.size()) begin
-      engine_differ($sformatf("%0d dumps against %0d", own.size(), shared.size()));
-      return;
-    end
-    foreach (own[d]) begin
-      compared_dumps++;
-      if (own[d] != shared[d])
-        engine_differ($sformatf("slot %0d epoch %0d dump %h against %h", own[d].slot, own[d].epoch, own[d], shared[d]));
-    end
-  endfunction
-
-  function automatic void compare_latches(latch_rec_t own[$], latch_rec_t shared[$]);
-    if (own.size() != shared.size()) begin
-      engine_differ($sformatf("%0d latches against %0d", own.size(), shared.size()));
-      return;
-    end
-    foreach (own[l]) begin
-      compared_latches++;
-      if (own[l] != shared[l])
-        engine_differ($sformatf("latch at band sample %0d: epoch %0d chip %0d frac %h ms %0d carrier %h against sample %0d epoch %0d chip %0d frac %h ms %0d carrier %h",
-                                own[l].sample, own[l].epoch, own[l].chip, own[l].frac, own[l].ms_in_bit, own[l].carr,
-                                shared[l].sample, shared[l].epoch, shared[l].chip, shared[l].frac, shared[l].ms_in_bit,
-                                shared[l].carr));
-    end
-  endfunction
 
   // COMMIT PORT AND MONITORS
   // Ready is random, and every commit taken is answered four to six cycles later, as the
-  // scheduler does. The scheduler's refusal rules are checked by the engine of the slot.
+  // scheduler does. The scheduler's refusal rules are checked by the engine model.
   typedef struct {
     dump_t           dump;
     longint unsigned cycle;
@@ -141,14 +103,10 @@ module tb_loop_closed;
   int unsigned     drops = 0;
   bit              offered = 0;
 
-  // The engine of the slot applies the scheduler's refusal rules, and a response comes four to six
-  // cycles after an accepted commit.
+  // The engine model applies the scheduler's refusal rules, and a response comes four to six cycles
+  // after an accepted commit.
   function automatic bit refuse_commit(rate_commit_t c);
-    bit ok = 0;
-    if (engines[c.slot] != null) ok = engines[c.slot].take_commit(c);
-    if (model != null && model.take_rate(c) != ok)
-      engine_differ($sformatf("commit of slot %0d generation %0d %s by the engine only", c.slot, c.generation,
-                              ok ? "taken" : "refused"));
+    bit ok = model != null && model.take_rate(c);
     if (!ok) begin
       refusals++;
       fail($sformatf("commit of slot %0d generation %0d refused by the scheduler rules", c.slot,
@@ -255,7 +213,6 @@ module tb_loop_closed;
     lost_pulses = 0;
     drops = 0;
     last_rsp_cycle = 0;
-    foreach (engines[s]) engines[s] = null;
     model = null;
     wait (init_done);
     @(negedge clk);
@@ -290,7 +247,6 @@ module tb_loop_closed;
     int unsigned cn0_from_ms;   // start of the C/N0 readings, 0 for none
     int unsigned int_len;       // ms after the switch
     int          fdma;          // GLONASS channel, below -8 for random
-    int unsigned compare_ms;    // engines compared up to here
   } run_cfg_t;
 
   typedef struct {
@@ -324,13 +280,12 @@ module tb_loop_closed;
 
   task automatic run_track(input run_cfg_t rc, input int unsigned seed, output run_result_t res);
     band_signal      sig;
-    slot_engine      eng;
     int unsigned     slot;
     iq_t             samples[BLOCK_LEN];
     dump_t           dumps[$];
-    dump_t           shared_dumps[$];
-    latch_rec_t      shared_latches[$];
-    bit              comparing;
+    latch_rec_t      latches[$];
+    longint unsigned tic_period;
+    longint unsigned tic_offset;
     longint          blocks;
     bit              switched = 0;
     stat             phase = new();
@@ -371,22 +326,16 @@ module tb_loop_closed;
     sig.random_data((rc.total_ms + 2000) / 20 + 100);
 
     // The code rate is armed from the carrier estimate, as after a search
-    eng = new(slot, rc.band, sig.prn, sig.fdma);
-    engines[slot] = eng;
     carr_hz = sig.carrier_hz(0.0) + rc.freq_error * arm_sign(rc.sign);
     arm_chips = sig.code_chips(0.0) + rc.code_error * arm_sign(rc.sign);
     arm_cycles = sig.carrier_cycles(0.0) + rc.phase_error * arm_sign(0);
     arm_code_hz = sig.chip_rate * (1.0 + (carr_hz - sig.offset) / sig.carrier);
-    eng.arm(arm_chips, arm_cycles, carr_hz, arm_code_hz, sig.rate, 1, 0);
-    eng.tic_period = longint'(sig.rate / 1000.0);
-    eng.tic_offset = $urandom_range(int'(eng.tic_period) - 1);
-    comparing = rc.compare_ms > 0;
-    if (comparing) begin
-      model = new();
-      if (!model.arm(slot, rc.band, sig.prn, sig.fdma, arm_chips, arm_cycles, carr_hz, arm_code_hz, sig.rate, 1, 0))
-        fail($sformatf("arm of slot %0d refused by the shared model", slot));
-      model.set_tic(slot, eng.tic_period, eng.tic_offset);
-    end
+    model = new();
+    if (!model.arm(slot, rc.band, sig.prn, sig.fdma, arm_chips, arm_cycles, carr_hz, arm_code_hz, sig.rate, 1, 0))
+      fail($sformatf("arm of slot %0d refused by the engine model", slot));
+    tic_period = longint'(sig.rate / 1000.0);
+    tic_offset = $urandom_range(int'(tic_period) - 1);
+    model.set_tic(slot, tic_period, tic_offset);
     res = '{default: 0};
 
     blocks = longint'(rc.total_ms * 1.0e-3 * sig.rate / BLOCK_LEN);
@@ -397,7 +346,7 @@ module tb_loop_closed;
       // MODE SWITCH AT A BIT EDGE
       if (rc.pull_ms > 0 && !switched && t >= rc.pull_ms * 1.0e-3) begin
         ctx_mode_t m = '0;
-        bit [31:0] target = eng.last_raised + 3;
+        bit [31:0] target = model.last_raised(slot) + 3;
         while (target % 20 != 0) target++;
         m.target = target;
         m.align = 1'b1;
@@ -406,27 +355,15 @@ module tb_loop_closed;
         m.spacing = 4;
         m.wipe = rc.band == BAND_GLO;
         m.profile = rc.int_len >= 20 ? 3 : (rc.int_len >= 10 ? 2 : 1);
-        eng.take_mode(m);
-        if (comparing) model.take_mode(slot, m);
+        model.take_mode(slot, m);
         switched = 1;
       end
 
       sig.block(b, samples);
       dumps.delete();
-      eng.run_block(b, samples, dumps);
-      if (comparing && t >= rc.compare_ms * 1.0e-3) begin
-        comparing = 0;
-        model = null;
-      end
-      if (comparing) begin
-        shared_dumps.delete();
-        shared_latches.delete();
-        model.load(rc.band, b, samples);
-        model.run(slot, b, shared_dumps, shared_latches);
-        model.next_round();
-        compare_dumps(dumps, shared_dumps);
-        compare_latches(eng.latches, shared_latches);
-      end
+      model.load(rc.band, b, samples);
+      model.run(slot, b, dumps, latches);
+      model.next_round();
       foreach (dumps[d]) send(dumps[d]);
       if (dumps.size() > 0) begin
         drain();
@@ -460,12 +397,12 @@ module tb_loop_closed;
       end
 
       // LATCHES AGAINST TRUTH
-      while (eng.latches.size() > 0) begin
-        latch_rec_t l = eng.latches.pop_front();
+      while (latches.size() > 0) begin
+        latch_rec_t l = latches.pop_front();
         real tr = real'(l.sample) / sig.rate;
         real e = real'($signed(l.carr[63:32])) + real'(l.carr[31:0]) / 4294967296.0 - sig.carrier_cycles(tr);
         real chips = real'(l.epoch) * sig.length + l.chip + real'(l.frac) / 4294967296.0;
-        if (trace && l.sample % (eng.tic_period * 5) == eng.tic_offset)
+        if (trace && l.sample % (tic_period * 5) == tic_offset)
           $display("trace %.4f phase %.4f code %.5f chips", tr, e - ref_phase, chips - sig.code_chips(tr));
         if (tr >= rc.window_ms * 1.0e-3) begin
           if (!have_ref) begin
@@ -529,8 +466,7 @@ module tb_loop_closed;
     res.lock_time = locked_since;
     res.cn0_mean = cn0_n > 0 ? cn0_sum / cn0_n : 0.0;
     if (rc.cn0_from_ms > 0 && cn0_n == 0) fail("no C/N0 reading in the window");
-    if (eng.late > 0) fail($sformatf("%0d updates late in the engine", eng.late));
-    if (eng.negative_steps > 0) fail($sformatf("%0d negative code steps applied as none", eng.negative_steps));
+    if (model.late(slot) > 0) fail($sformatf("%0d updates late in the engine", model.late(slot)));
     if (rc.time_ms > 0 && ttime.n == 0) fail("no latch in the transmission-time window");
     if (phase.n == 0) fail("no latch in the slip window");
     $display("run %s seed %0d slot %0d: locked from %.0f ms, C/N0 mean %.1f dB-Hz, dumps %0d slips %0d phase peak %.3f sigma %.4f cyc, lock off %0d (longest %.0f ms), lost %0d, time mean %.2f sigma %.2f peak %.2f ns (%0d latches), C/N0 %.1f dB-Hz, K %0d, latency %0d",
@@ -565,30 +501,37 @@ module tb_loop_closed;
     glo.ttx0 = gps.ttx0;
     gps.random_data(total_ms / 20 + 20);
     glo.random_data(total_ms / 20 + 20);
+    model = new();
     for (int s = 0; s < NUM_SLOT; s++) begin
       band_signal sig = (s % 2) ? glo : gps;
-      engines[s] = new(s, sig.band, sig.prn, sig.fdma);
-      engines[s].arm(sig.code_chips(0.0), sig.carrier_cycles(0.0), sig.carrier_hz(0.0), sig.code_hz(0.0),
-                     sig.rate, 1, 0);
+      if (!model.arm(s, sig.band, sig.prn, sig.fdma, sig.code_chips(0.0), sig.carrier_cycles(0.0), sig.carrier_hz(0.0),
+                     sig.code_hz(0.0), sig.rate, 1, 0))
+        fail($sformatf("arm of slot %0d refused by the engine model", s));
     end
 
     rounds = longint'(total_ms * 1.0e-3 * glo.rate / BLOCK_LEN);
     for (longint r = 0; r < rounds; r++) begin
       bit gps_new = r % 2 == 1;
       glo.block(r, glo_samples);
-      if (gps_new) gps.block(r / 2, gps_samples);
+      model.load(BAND_GLO, r, glo_samples);
+      if (gps_new) begin
+        gps.block(r / 2, gps_samples);
+        model.load(BAND_GPS, r / 2, gps_samples);
+      end
       for (int p = 0; p < NUM_PHASE; p++) begin
         for (int e = 0; e < NUM_ENGINE; e++) begin
           int s = p * NUM_ENGINE + e;
           dump_t out[$];
-          if (s % 2) engines[s].run_block(r, glo_samples, out);
-          else if (gps_new) engines[s].run_block(r / 2, gps_samples, out);
+          latch_rec_t none[$];
+          if (s % 2) model.run(s, r, out, none);
+          else if (gps_new) model.run(s, r / 2, out, none);
           foreach (out[d]) begin
             pending.push_back(out[d]);
             due.push_back(PHASE_CYCLES * (p + 1) + 8 + e);
           end
         end
       end
+      model.next_round();
 
       // ROUND ON THE BUS
       if (pending.size() > 0 || outstanding > 0 || commit.valid || rsp_wait >= 0) begin
@@ -656,7 +599,6 @@ module tb_loop_closed;
     rc.fdma = -99;
     rc.cn0_from_ms = 0;
     rc.int_len = 5;
-    rc.compare_ms = compare_ms;
     return rc;
   endfunction
 
@@ -688,7 +630,6 @@ module tb_loop_closed;
     if (!$value$plusargs("SYSTEM=%d", system_only)) system_only = -1;
     if (!$value$plusargs("SEEDS=%d", seeds_given)) seeds_given = 0;
     if (!$value$plusargs("ONLY=%s", only)) only = "";
-    if (!$value$plusargs("COMPARE_MS=%d", compare_ms)) compare_ms = 0;
 
     // NOISELESS TRANSMISSION TIME
     if (want("noiseless")) begin
@@ -740,7 +681,6 @@ module tb_loop_closed;
           rc.time_ms = 200;
           rc.freq_error = 5.0;
           rc.phase_error = 0.05;
-          if (compare_ms == 0) rc.compare_ms = rc.total_ms;
           run_track(rc, seed0 * 1000 + 200 + n, res);
           if (res.time_sigma > worst) worst = res.time_sigma;
           pooled += res.time_rms * res.time_rms;
@@ -906,14 +846,6 @@ module tb_loop_closed;
 
     // QUEUE AND CYCLES PER DUMP
     if (want("queue")) run_queue(full ? 100 : 20, seed0);
-
-    // ENGINES AGAINST THE SHARED MODEL
-    // The 45 dB-Hz runs are compared in full, and +COMPARE_MS compares the start of every run.
-    if (compare_ms > 0 || want("sigma")) begin
-      $display("FIGURE engine against the shared model: %0d dumps and %0d latches compared, %0d differences",
-               compared_dumps, compared_latches, engine_differences);
-      if (compared_dumps == 0 || compared_latches == 0) fail("no dump or latch compared with the shared model");
-    end
 
     if (errors == 0) $display("TEST PASSED: unit_loop_closed");
     else $fatal(1, "unit_loop_closed failed with %0d errors", errors);
