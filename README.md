@@ -79,8 +79,8 @@ Figures are those of the last run of each target on the final design unless a ro
 | Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (15 checks) | | `make test-one TEST=py_loop_bounds` |
 | Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | | `make test-one TEST=py_codes` |
 
-The loop campaigns run on the closed-loop bench, which drives the loop RTL from its own per-sample engine fed by band samples generated from truth.
-That engine is compared with the shared reference model on every run of the 45 dB-Hz campaign (3,807 dumps and 10,000 latches, no difference).
+The loop campaigns were measured on the closed-loop bench, which drives the loop RTL from an engine fed by band samples generated from truth.
+The bench now takes that engine from the shared reference model; the figures above come from its earlier engine of its own, which agreed with the shared model on every dump and latch compared (the 45 dB-Hz, pull-in and C/N0 runs, at 1, 5 and 20 ms), and `make loop-targets` has not been rerun on the shared model.
 The top-level transmission-time runs of `make loop-targets` pass on the final design in the simulator: `sim_target_ttime` reads GPS 0.268 ns and GLONASS 0.825 ns peak in the noiseless steady state, and `sim_target_ttime_sigma` a standard deviation of 2.503 ns (GPS) and 4.558 ns (GLONASS) at 45 dB-Hz.
 
 C/N0 estimate (mean reading in dB-Hz) against the truth, closed loop, by integration length:
@@ -167,7 +167,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Loss of the signal at 20 ms integration | at 45 dB-Hz phase lock takes about 90 dumps (1.8 s) to clear after the signal goes, and power lock from a settled reading at the worked 26 dB-Hz threshold an estimated 160 dumps, so a loss is reported long after the half second of LOSS_TIME; the short test-list run (sim_loop_signal_loss_20ms) checks the loss rules through power lock alone, and only `make test-full` (sim_loop_signal_loss_20ms_full) waits for phase lock to clear |
 | C/N0 after lock at 20 ms | the first tracking dump takes its power difference against the dump before the first carrier step, so the reading at lock is about 10 dB low (34.4 against 45 dB-Hz) and comes within 2 dB only after an estimated 70 dumps |
 | `make test-full` | not run in full on the final design (its GLONASS time-mark run alone takes hours); the GPS bit-sync and pull-in runs pass, and the GLONASS time mark is reached only there |
-| Closed-loop bench engine | the campaigns of `make loop-targets` run on the bench's own engine; the shared model is wired into the bench and agrees with it on every dump and latch of the 45 dB-Hz campaign, but in Verilator it takes about five times the CPU time (the model's per-sample loop reads slot fields through a class handle), which would put `unit_loop_closed` over its limit; the comparison covers 1 and 5 ms integration only, not 10 or 20 ms or partials |
+| Loop-target figures | measured with the closed-loop bench's earlier engine of its own, which agreed with the shared model on every dump and latch compared; `make loop-targets` has not been rerun since the bench moved to the shared model |
 | Mutants that no test can kill | row 3 is waived with its reason in `dv/mutants/waivers.csv`, and rows 47, 49, 72, 73, 94, 96, 102 and 106 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv` |
 | Code loop settling | the slow DLL integrator that removes the rounding bias settles with a time constant of about 4.5 s, so the mean code error at 45 dB-Hz reaches 18 ns (GPS) and 34 ns (GLONASS) over 500 ms while the standard deviation stays within the target |
 | A refused loop commit for a slot disabled with its dump still queued | raises an error record and the refused flag, as the connections section states (design review R4-10) |
