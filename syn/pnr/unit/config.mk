@@ -13,6 +13,11 @@ export PDN_TCL = $(LMK_PNR_DIR)/pdn.tcl
 # The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop
 # and the bit synchronizer. These units get a lower utilization, because at 50 % the macro placer
 # took minutes to find room between the macros for the wires, and warned of too many still.
+# The loop is filled to 40 %, because the smaller die shortens its clock tree, which sets the
+# timing of its outputs.
+ifeq ($(LMK_UNIT),loop)
+  export CORE_UTILIZATION ?= 40
+endif
 LMK_MACRO_UNITS = rec loop bsync
 ifneq ($(filter $(LMK_UNIT),$(LMK_MACRO_UNITS)),)
   export CORE_UTILIZATION ?= 30
@@ -20,6 +25,15 @@ endif
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.65
 export MACRO_PLACE_HALO = 10 10
+
+# ROUTING LAYERS
+# The SRAM macros block Metal1 to Metal4, so that only Metal5, which runs across, passes over them.
+# The clock tree of the loop went round the macros and reached its registers up to 3 ns late, so
+# the loop also routes on TopMetal1, which runs up and down.
+LMK_TOP_LAYER_UNITS = loop
+ifneq ($(filter $(LMK_UNIT),$(LMK_TOP_LAYER_UNITS)),)
+  export MAX_ROUTING_LAYER = TopMetal1
+endif
 
 # PINS
 # The register file has over 5,000 ports, more than its edge takes on two layers, so its pins take
