@@ -13,10 +13,13 @@ export PDN_TCL = $(LMK_PNR_DIR)/pdn.tcl
 # The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop
 # and the bit synchronizer. These units get a lower utilization, because at 50 % the macro placer
 # took minutes to find room between the macros for the wires, and warned of too many still.
-# The loop is filled to 40 %, because the smaller die shortens its clock tree, which sets the
-# timing of its outputs.
+# The loop is filled to 40 % and the bit synchronizer to 50 %, because the smaller die shortens
+# the clock tree, which sets the timing of their outputs.
 ifeq ($(LMK_UNIT),loop)
   export CORE_UTILIZATION ?= 40
+endif
+ifeq ($(LMK_UNIT),bsync)
+  export CORE_UTILIZATION ?= 50
 endif
 LMK_MACRO_UNITS = rec loop bsync
 ifneq ($(filter $(LMK_UNIT),$(LMK_MACRO_UNITS)),)
@@ -28,11 +31,19 @@ export MACRO_PLACE_HALO = 10 10
 
 # ROUTING LAYERS
 # The SRAM macros block Metal1 to Metal4, so that only Metal5, which runs across, passes over them.
-# The clock tree of the loop went round the macros and reached its registers up to 3 ns late, so
-# the loop also routes on TopMetal1, which runs up and down.
-LMK_TOP_LAYER_UNITS = loop
+# The clock trees of the loop and the bit synchronizer went round the macros and reached their
+# registers up to 3 ns late, so these units also route on TopMetal1, which runs up and down.
+LMK_TOP_LAYER_UNITS = loop bsync
 ifneq ($(filter $(LMK_UNIT),$(LMK_TOP_LAYER_UNITS)),)
   export MAX_ROUTING_LAYER = TopMetal1
+endif
+
+# HOLD
+# Paths into the bit synchronizer's macros lost up to 0.31 ns of hold slack between the estimate
+# after global routing and the extracted wires, and no repair follows the detailed route, so its
+# repair keeps 0.35 ns in hand.
+ifeq ($(LMK_UNIT),bsync)
+  export HOLD_SLACK_MARGIN = 0.35
 endif
 
 # PINS
