@@ -13,8 +13,9 @@ export PDN_TCL = $(LMK_PNR_DIR)/pdn.tcl
 # The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop
 # and the bit synchronizer. These units get a lower utilization, because at 50 % the macro placer
 # took minutes to find room between the macros for the wires, and warned of too many still.
-# The loop is filled to 40 % and the bit synchronizer to 50 %, because the smaller die shortens
-# the clock tree, which sets the timing of their outputs.
+# The loop is filled to 40 % and the bit synchronizer to 50 % instead, because with TopMetal1
+# (below) their wires cross the macros, and the smaller die shortens the clock tree, which sets the
+# timing of their outputs.
 ifeq ($(LMK_UNIT),loop)
   export CORE_UTILIZATION ?= 40
 endif
