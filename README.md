@@ -149,8 +149,7 @@ Its best run, on an earlier design, met by +0.01 ns by the estimate, and small R
 The layout and its figures are in `syn/pnr/README.rst`.
 The block is far past 40,000 cells, so the release layout takes each of the eleven units whole, from one config and one SDC (`make pnr-units`, figures by `make pnr-unit-report`).
 Every unit is routed with no unrouted net, no DRC fault from the router and no antenna fault, and the routed netlist of every unit is proved equal to its RTL.
-Nine units close setup and hold at both corners.
-The loop and bit synchronization miss setup at the slow corner by 0.44 and 0.39 ns, only on paths from registers to their output ports, whose clock arrives 1.4 to 3.0 ns late on their large macro-filled dies against the 1 ns that the SDC allows, and the bit synchronization misses hold at the fast corner by 0.008 ns on one path into its SRAM.
+Every unit closes setup and hold at the slow and fast corners; the loop and bit synchronization do so with settings of their own in the unit config (a higher utilization and TopMetal1 for routing, so that their clock trees cross the SRAM macros, and a hold margin of 0.35 ns for the bit synchronization), and their closest margins are small (loop setup +0.078 ns, bit synchronization hold +0.045 ns at the fast corner).
 The whole top has not been laid out, so the routes between units and the clock tree across the block are not measured.
 The synthesized netlist of the whole design passes `sys_reg_reset` from unknown values in the simulator, with every control output known on all 16,286 cycles after reset (`make gatelevel-synth`).
 
@@ -161,7 +160,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Item | Reason |
 | --- | --- |
 | Whole-design synthesis | misses the 12.5 ns clock by 0.78 ns by the estimate and by 2.81 ns by the netlist timing (`make synth-top`), on the loop's lock detector sum, the engines' NCO recurrence, the GLONASS mixer's phase and two paths between units; every unit meets alone by the estimate, and five units (front end, engine, time base, record unit, loop) are short by the netlist timing alone; two attempts were made |
-| Layout | every unit is laid out whole (`make pnr-units`), but the loop and bit synchronization miss setup at the slow corner by 0.44 and 0.39 ns on their output ports and the bit synchronization misses hold at the fast corner by 0.008 ns; the whole top is not laid out (the flat and hardened runs stopped in global placement within the hour), so the routes between units are not measured, and the PDK's DRC was not run on the unit layouts |
+| Layout | every unit is laid out whole and closes at both corners (`make pnr-units`), but the whole top is not laid out (the flat and hardened runs stopped in global placement within the hour), so the routes between units, the clock tree across the block and whether the top leaves TopMetal1 free over the loop and bit synchronization are not measured; the PDK's DRC was not run on the unit layouts; the bit synchronization keeps only +0.045 ns of hold at the fast corner, because paths into its macros lose 0.21 to 0.31 ns of hold after the detailed route, which no repair step follows |
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
 | C/N0 below 35 dB-Hz | in the closed loop the estimate reads up to 8.2 dB low (GPS at 20 ms and 25 dB-Hz) because the loop's own phase noise lowers the lag-one correlation, so the 2 dB of the loop section is met from 35 dB-Hz up only, and the C/N0 campaign of `make loop-targets` fails |
 | Loss of the signal at 20 ms integration | at 45 dB-Hz phase lock takes about 90 dumps (1.8 s) to clear after the signal goes, and power lock from a settled reading at the worked 26 dB-Hz threshold an estimated 160 dumps, so a loss is reported long after the half second of LOSS_TIME; the short test-list run (sim_loop_signal_loss_20ms) checks the loss rules through power lock alone, and only `make test-full` (sim_loop_signal_loss_20ms_full) waits for phase lock to clear |
