@@ -98,10 +98,10 @@ Noise alone reads 8.6 dB-Hz on average at 1 ms and 23.3 dB-Hz at 5 ms, under the
 
 | Check | Figure | Target |
 | --- | --- | --- |
-| Test list | 96 of 97 entries pass on coverage builds, and the one failure is the listed sim_loop_signal_loss_20ms; 45 minutes of wall clock with four tests at once on eight cores, of which 7 minutes are builds | `bash .ci/run` (coverage run) |
-| Line and branch coverage of the RTL | 98.8 % of lines and 96.8 % of branches, every unit at 90 % or more of both except the RAM wrappers' branches (87.5 %, the out-of-range arm of their address check), which were folded into the enable afterwards and measured again in one unit testbench only; 48 of 51 cover points hit and the other three listed with their reasons in `dv/coverage/cover_points.txt` | `make coverage` |
+| Test list | 103 of 103 entries pass on coverage builds, with no known issue left in the list; the whole CI run took 56 minutes on eight cores with up to eight tests at once beside the builds, on a machine loaded by layout runs | `bash .ci/run` (coverage run) |
+| Line and branch coverage of the RTL | 98.9 % of lines and 96.9 % of branches, every unit at 90 % or more of both; 48 of 51 cover points hit and the other three listed with their reasons in `dv/coverage/cover_points.txt` | `bash .ci/run` (the same checks as `make coverage`) |
 | Formal proofs | 16 of 16 pass, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, and eight two-copy equivalence proofs of mutants | `make formal` |
-| Mutants | 90 rows drawn across all eleven units (at least ten in the scheduler, engine, loop, bit synchronization, record unit and search, six in the others, 69 in control logic): 81 killed, 8 proved equivalent, 1 waived with its reason, none surviving; 6 minutes with four at once, about 13 minutes one at a time | `make mutants` |
+| Mutants | 90 rows drawn across all eleven units (at least ten in the scheduler, engine, loop, bit synchronization, record unit and search, six in the others, 69 in control logic): 81 killed, 8 proved equivalent, 1 waived with its reason, none surviving | `make mutants` |
 | Equivalence of each unit's synthesized netlist with its RTL | 11 of 11 proved, the SRAM macros compared at their pins | `make eqcheck` |
 | Elaboration with the chip rules | no latch, loop, undriven or multiply driven net | `make elab` |
 
