@@ -77,6 +77,10 @@ Ports
      - in
      - 2
      - asynchronous event inputs
+   * - ``s_axis_aid_*``
+     - 
+     - 
+     - AXI4-Stream slave for inertial aiding, 64-bit TDATA with TVALID, TREADY and TLAST (inertial aiding section)
 
 Front-end strobe contract
 =========================
@@ -135,6 +139,8 @@ Requests that meet
      - the record unit arbitrates, and the order is free (records section)
    * - A clone request and a shadow write of the same slot
      - the clone is a later feature, and the order is free
+   * - An aiding message and a dump of the same slot
+     - the dump uses the slot's aiding record as it stands when the dump's state is read, and a message accepted later applies from the next dump (inertial aiding section)
 
 Errors
 ======
@@ -183,6 +189,7 @@ Errors
 .. include:: interface/records.rst
 .. include:: interface/units.rst
 .. include:: interface/loop.rst
+.. include:: interface/aiding.rst
 .. include:: interface/bsync.rst
 .. include:: interface/acq.rst
 .. include:: interface/att.rst

@@ -266,6 +266,9 @@ sample_time is the intake's sample counter (see Sample time).
    * - 8
      - ERR_COMMIT_REFUSED
      - scheduler, hardware commit refused
+   * - 9
+     - ERR_AID_DROP
+     - aiding intake, one pulse per dropped message
 
 DIFF
 ~~~~
@@ -328,7 +331,7 @@ In the worst case a phase brings 12 dumps and 12 measurement records, which take
 The dump bus therefore sees its ready at most five cycles after its valid rises, so the twelve dumps of a phase are taken within 48 cycles and no engine holds a dump into its next block.
 Any other source waits for at most three others and the dumps between them, so its ready follows its valid by at most thirteen cycles.
 
-The error latch keeps a pending count for each of the eight error codes.
+The error latch keeps a pending count for each of the nine error codes.
 A pulse on ``error_i[k]`` adds one to the count of code k + 1, in the same cycle as the count of that code is taken, if it is.
 When the rotation reaches the error latch it raises one record for the next pending code after the last one served, carrying the whole count, and clears it.
 No pulse is lost. Several pulses of one code that arrive before their record is raised share one record.

@@ -186,8 +186,12 @@ A mismatch that persists after STROBE_ERR is cleared keeps the flag set, so it r
      - NOTCH
      - a notch section of any antenna engaged (front end section, Notch sections)
      - 2
+   * - 19
+     - AID_STALE
+     - the aiding of a slot became stale (inertial aiding section)
+     - 2
 
-Bit 7 and bits 19 to 31 are reserved.
+Bit 7 and bits 20 to 31 are reserved.
 
 Register map
 ------------
@@ -227,6 +231,8 @@ The map is divided into regions.
      - attitude differences
    * - 0x0E00
      - attitude pair table, 8 bytes per pair
+   * - 0x0F00
+     - inertial aiding
    * - 0x1000
      - slot windows, 0x80 per slot
 

@@ -199,6 +199,30 @@ package lmk_cfg_pkg;
     logic [31:0]        rdata;
   } unit_rsp_t;
 
+  // AIDING INTAKE
+  typedef struct packed {
+    logic [15:0] max_age;   // ms
+  } aid_cfg_t;
+
+  typedef struct packed {
+    logic [AID_LEVEL_W-1:0] level;
+    logic                   ready;
+    logic [31:0]            taken;
+    logic [15:0]            drop_range;
+    logic [15:0]            drop_idle;
+    logic [15:0]            drop_soft;
+    logic [15:0]            drop_gen;
+    logic [15:0]            drop_frame;
+  } aid_status_t;
+
+  // One-cycle pulses from a write of the counter registers
+  typedef struct packed {
+    logic taken;
+    logic drop_a;
+    logic drop_b;
+    logic drop_c;
+  } aid_clear_t;
+
   // LOOP PROFILES
   localparam int unsigned NUM_PROFILE = 8;
 

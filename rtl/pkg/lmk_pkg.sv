@@ -245,6 +245,26 @@ package lmk_pkg;
     return carr_cos(index - CARR_TABLE_INDEX_W'(8));
   endfunction
 
+  // AIDING INTAKE TO THE LOOPS
+  localparam int unsigned AID_GEN_W = 8;
+  localparam int unsigned AID_TAG_W = 48;
+  localparam int unsigned AID_DEPTH = 64;           // messages in the intake FIFO
+  localparam int unsigned AID_LEVEL_W = 7;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]      slot;
+    logic [AID_GEN_W-1:0]   generation;
+    logic [AID_TAG_W-1:0]   tag;          // input sample, bits 47:0
+    logic signed [31:0]     freq;         // 2^-32 cycle per band sample
+    logic signed [31:0]     rate;         // 2^-40 cycle per band sample per ms
+  } aid_msg_t;
+
+  // Drain port, valid held until ready
+  typedef struct packed {
+    logic     valid;
+    aid_msg_t msg;
+  } aid_wr_t;
+
   // INTERRUPT LINES
   localparam int unsigned IRQ_RECORD = 0;
   localparam int unsigned IRQ_SEARCH_TIME = 1;

@@ -53,7 +53,8 @@ package lmk_rec_pkg;
     ERR_EVENT_MISSED   = 16'd5,
     ERR_LATE_UPDATE    = 16'd6,
     ERR_LOOP_OVERFLOW  = 16'd7,
-    ERR_COMMIT_REFUSED = 16'd8
+    ERR_COMMIT_REFUSED = 16'd8,
+    ERR_AID_DROP       = 16'd9
   } err_code_e;
 
 endpackage
