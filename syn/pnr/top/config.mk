@@ -16,10 +16,13 @@ export PDN_TCL = $(LMK_PNR_DIR)/top/pdn.tcl
 
 # FLOORPLAN
 # The channels between the blocks take the top's registers, the repair buffers of the long nets
-# between units and the wires that the blocks' Metal1 to Metal5 leave no room for.
-export CORE_UTILIZATION ?= 55
+# between units and the wires that the blocks' Metal1 to Metal5 leave no room for. The blocks are
+# placed from their sizes (macros.tcl), which needs channels of 200 um at least, and 58 % gives
+# them about 250 um.
+export CORE_UTILIZATION ?= 58
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 25 25
+export MACRO_PLACEMENT_TCL = $(LMK_PNR_DIR)/top/macros.tcl
 
 # ROUTING LAYERS
 # The top routes up to TopMetal2. TopMetal1 and TopMetal2 cross the blocks that stop at Metal5,
