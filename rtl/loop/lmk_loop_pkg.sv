@@ -38,7 +38,7 @@ package lmk_loop_pkg;
   localparam int unsigned REFUSED_W = 8;
   localparam int unsigned STORED_W = COMB_W;  // queued correlator value
   localparam int unsigned EPOCH_LOW_W = 5;  // epoch bits kept for the actual length
-  localparam int unsigned AVG_COUNT_W = 3;
+  localparam int unsigned AVG_COUNT_W = 5;  // pairs since the restart, up to 31
   localparam int unsigned AVG_SHIFT = 5;  // steady averaging weight 1/32
   localparam int unsigned PULL_COUNT = 4;  // weight count the FLL hand-off waits for
   localparam int unsigned MAG_P_W = 16;  // prompt magnitude mP
@@ -74,9 +74,17 @@ package lmk_loop_pkg;
     logic signed [STORED_W-1:0] l_q;
   } loop_epl_t;
 
+  // The flags of a dump in one field, because a short or invalid flag means nothing on a status
+  // dump and a short flag nothing on an invalid one, and the saved bit keeps the row at 512.
+  typedef enum logic [1:0] {
+    ENTRY_DUMP    = 2'd0,
+    ENTRY_SHORT   = 2'd1,  // closed early by a mode update
+    ENTRY_INVALID = 2'd2,
+    ENTRY_STATUS  = 2'd3   // kind STATUS
+  } entry_kind_e;
+
   typedef struct packed {
-    logic                     status;         // kind STATUS
-    logic                     short_int;      // closed early by a mode update
+    entry_kind_e              kind;
     logic [SLOT_W-1:0]        slot;
     logic [GEN_W-1:0]         generation;
     band_e                    band;
@@ -84,12 +92,12 @@ package lmk_loop_pkg;
     logic [LEN_W-1:0]         int_len;        // integration that ended
     logic [PROFILE_W-1:0]     profile;
     logic                     partial_valid;
-    logic                     invalid;
     logic [FRAC_W-1:0]        carr_rate;
     logic [FRAC_W-1:0]        code_rate;
     logic                     rate_hw;
     logic signed [FDMA_W-1:0] fdma;
     logic [LEN_W-1:0]         next_len;       // integration that starts on the epoch
+    logic [AID_TAG_W-1:0]     sample_time;    // input sample of the epoch, bits 47:0
     loop_epl_t                total;
     loop_epl_t                partial;
   } loop_entry_t;
@@ -120,7 +128,7 @@ package lmk_loop_pkg;
     logic                         pulled;       // H, the carrier was handed to the PLL
     logic [SHIFT_W-1:0]           shift_last;   // PS
     logic [LEN_W-1:0]             len_last;     // NL
-    logic [AVG_COUNT_W-1:0]       avg_count;    // V, averaging weight 2^-V
+    logic [AVG_COUNT_W-1:0]       avg_count;    // V, pairs since the restart
     logic [EPOCH_LOW_W-1:0]       epoch_low;    // EL
     logic [CODE_REM_W-1:0]        code_rem;     // RC
     logic signed [CODE_INT_W-1:0] code_int;     // W
@@ -132,7 +140,23 @@ package lmk_loop_pkg;
     logic signed [PLL_DISC_W-1:0] pll_disc;
     logic signed [FLL_DISC_W-1:0] fll_disc;
     logic signed [DLL_DISC_W-1:0] dll_disc;
+    logic signed [FRAC_W-1:0]     aid_last;     // LA
+    logic                         aid_applied;  // AF
+    logic                         aid_stale;    // ST
   } loop_state_t;
+
+  // AIDING RECORD IN THE RECORD RAM
+  // RG and RW are kept in flops beside it, so the window reads VALID without the RAM port.
+  typedef struct packed {
+    logic signed [FRAC_W-1:0]  freq;  // RF
+    logic signed [FRAC_W-1:0]  rate;  // RR
+    logic [AID_TAG_W-1:0]      tag;   // RT
+  } aid_record_t;
+
+  localparam int unsigned AID_TERM_W = 40;  // (RR q) >>> 18
+  localparam int unsigned AID_AGE_W = 27;  // q, the age in 2^-10 ms
+  localparam int unsigned AID_SCALE = 26844;  // 2^30 / 40,000 rounded
+  localparam int unsigned SAMPLES_PER_MS_IN = 40000;  // input samples
 
   function automatic logic at_cycle(input logic [JOB_CYCLE_W-1:0] cycle, input int unsigned value);
     return 32'(cycle) == value;

@@ -38,7 +38,15 @@ module lmk_loop_queue
   // ENTRY
   always_comb begin
     entry = '0;
-    entry.status = dump_i.kind == DUMP_KIND_STATUS;
+    if (dump_i.kind == DUMP_KIND_STATUS) begin
+      entry.kind = ENTRY_STATUS;
+    end else if (dump_i.flags.invalid) begin
+      entry.kind = ENTRY_INVALID;
+    end else if (dump_i.flags.short_int) begin
+      entry.kind = ENTRY_SHORT;
+    end else begin
+      entry.kind = ENTRY_DUMP;
+    end
     entry.slot = dump_i.slot;
     entry.generation = dump_i.generation;
     entry.band = dump_i.band;
@@ -46,13 +54,12 @@ module lmk_loop_queue
     entry.int_len = dump_i.int_len;
     entry.profile = dump_i.profile;
     entry.partial_valid = dump_i.flags.partial_valid;
-    entry.invalid = dump_i.flags.invalid;
-    entry.short_int = dump_i.flags.short_int;
     entry.carr_rate = dump_i.carr_rate;
     entry.code_rate = dump_i.code_rate;
     entry.rate_hw = dump_i.setting.rate_hw;
     entry.fdma = dump_i.setting.fdma;
     entry.next_len = dump_i.setting.int_len;
+    entry.sample_time = dump_i.sample_time[AID_TAG_W-1:0];
     entry.total = narrow(dump_i.total);
     entry.partial = narrow(dump_i.partial);
   end
