@@ -19,7 +19,12 @@ module lmk_loop
     output logic         init_done_o,      // per-slot RAM cleared after reset
     output logic         lock_lost_o,      // one-cycle pulse, interrupt bit LOCK
     output logic         overflow_o,       // one-cycle pulse per dump dropped by a full queue
-    output logic [NUM_SLOT-1:0] slot_lock_o  // phase-lock flag of each slot's state
+    output logic [NUM_SLOT-1:0] slot_lock_o,  // phase-lock flag of each slot's state
+    input  aid_wr_t      aid_wr_i,         // drain port of the aiding intake
+    output logic         aid_wr_ready_o,
+    input  logic [NUM_SLOT-1:0][AID_GEN_W-1:0] aid_gen_i,  // present aiding generation of each slot
+    input  aid_cfg_t     aid_cfg_i,
+    output logic         aid_stale_o       // one-cycle pulse, interrupt bit AID_STALE
 );
 
   import lmk_loop_pkg::*;
@@ -62,6 +67,12 @@ module lmk_loop
   logic        [SLOT_W-1:0] refused_slot;
   logic                     lost;
   logic        [SLOT_W-1:0] lost_slot;
+  aid_record_t              record;
+  logic                     record_enable;
+  logic                     record_valid;
+  logic                     record_copy;
+  logic                     clearing;
+  logic                     stale;
 
   lmk_loop_core u_core (
       .clk_i           (clk_i),
@@ -71,6 +82,12 @@ module lmk_loop
       .queue_pop_o     (queue_pop),
       .queue_entry_i   (queue_entry),
       .clone_i         (clone_i),
+      .record_i        (record),
+      .aid_enable_i    (record_enable),
+      .aid_valid_i     (record_valid),
+      .aid_cfg_i       (aid_cfg_i),
+      .record_copy_o   (record_copy),
+      .clearing_o      (clearing),
       .ram_req_o       (core_req),
       .ram_we_o        (core_we),
       .ram_addr_o      (core_addr),
@@ -84,22 +101,27 @@ module lmk_loop
       .refused_o       (refused),
       .refused_slot_o  (refused_slot),
       .lock_lost_o     (lost),
-      .lock_lost_slot_o(lost_slot)
+      .lock_lost_slot_o(lost_slot),
+      .aid_stale_o     (stale)
   );
 
-  // LOSS PULSE
-  // The port pulse follows the state write-back by one cycle, so it leaves a register.
+  // LOSS AND STALE PULSES
+  // The port pulses follow the state write-back by one cycle, so they leave registers.
   logic lock_lost_q;
+  logic aid_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_lost_q <= 1'b0;
+      aid_stale_q <= 1'b0;
     end else begin
       lock_lost_q <= lost;
+      aid_stale_q <= stale;
     end
   end
 
   assign lock_lost_o = lock_lost_q;
+  assign aid_stale_o = aid_stale_q;
 
   // STATE RAM
   // Window reads take the port in cycles the core leaves free.
@@ -144,6 +166,38 @@ module lmk_loop
   );
 
   assign state_rdata = loop_state_t'(ram_rdata);
+
+  // AIDING RECORDS
+  logic                      read_q;
+  logic      [   SLOT_W-1:0] read_slot_q;
+  logic                      window_enable;
+  logic                      window_valid;
+  logic                      enable_write;
+
+  assign enable_write = host_take && reg_req_i.write && (reg_req_i.word == 4'd6);
+
+  lmk_loop_record u_record (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_req_i     (core_req),
+      .core_we_i      (core_we),
+      .core_addr_i    (core_addr),
+      .clearing_i     (clearing),
+      .copy_i         (record_copy),
+      .port_free_i    (core_ready),
+      .aid_wr_i       (aid_wr_i),
+      .aid_wr_ready_o (aid_wr_ready_o),
+      .aid_gen_i      (aid_gen_i),
+      .read_record_o  (record),
+      .read_enable_o  (record_enable),
+      .read_valid_o   (record_valid),
+      .window_slot_i  (read_slot_q),
+      .window_enable_o(window_enable),
+      .window_valid_o (window_valid),
+      .enable_write_i (enable_write),
+      .enable_slot_i  (reg_req_i.slot),
+      .enable_value_i (reg_req_i.wdata[0])
+  );
 
   // PHASE-LOCK FLAGS
   // A copy of each slot's phase-lock flag, written with the state.
@@ -191,23 +245,24 @@ module lmk_loop
   end
 
   // WINDOW RESPONSES
-  logic                      read_q;
-  logic      [   SLOT_W-1:0] read_slot_q;
   logic      [          3:0] read_word_q;
   logic                      read_write_q;
   unit_rsp_t                 rsp_q;
   logic      [         31:0] rdata;
   logic                      sticky;
   logic      [REFUSED_W-1:0] refused_count;
+  logic      [AID_GEN_W-1:0] aid_gen;
 
   always_comb begin
     rdata = '0;
     sticky = 1'b0;
     refused_count = '0;
+    aid_gen = '0;
     // Check the index before the read so that synthesis sees it bounded
     if (read_slot_q < SLOT_W'(NUM_SLOT)) begin
       sticky = sticky_q[read_slot_q];
       refused_count = refused_q[read_slot_q];
+      aid_gen = aid_gen_i[read_slot_q];
     end
     unique case (read_word_q)
       4'd0: begin
@@ -223,6 +278,13 @@ module lmk_loop
       4'd3: rdata = 32'(state_rdata.fll_disc);
       4'd4: rdata = 32'(state_rdata.dll_disc);
       4'd5: rdata = 32'(state_rdata.amb);
+      4'd6: begin
+        rdata[0] = window_enable;
+        rdata[1] = window_valid;
+        rdata[2] = state_rdata.aid_applied;
+        rdata[3] = state_rdata.aid_stale;
+        rdata[15:8] = aid_gen;
+      end
       4'd7: rdata[REFUSED_W-1:0] = refused_count;
       default: ;
     endcase
@@ -257,5 +319,7 @@ module lmk_loop
   `LMK_ASSERT(WindowAndCoreApart, host_take |-> !core_req, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(WindowResponseKnown, reg_rsp_o.valid, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(LockLostKnown, lock_lost_o, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(AidStaleKnown, aid_stale_o, clk_i, rst_ni)
+  `LMK_ASSERT_KNOWN(AidReadyKnown, aid_wr_ready_o, clk_i, rst_ni)
 
 endmodule

@@ -17,6 +17,14 @@ module lmk_loop_core
     // Clone event
     input clone_event_t clone_i,
 
+    // Aiding record as the dump or clone read it, and the clone's copy
+    input  aid_record_t record_i,
+    input  logic        aid_enable_i,
+    input  logic        aid_valid_i,
+    input  aid_cfg_t    aid_cfg_i,
+    output logic        record_copy_o,  // the clone writes its target
+    output logic        clearing_o,
+
     // State RAM port, shared with the window registers
     output logic                     ram_req_o,
     output logic                     ram_we_o,
@@ -33,9 +41,10 @@ module lmk_loop_core
     output logic                      refused_o,       // pulse with the slot of the refused commit
     output logic         [SLOT_W-1:0] refused_slot_o,
 
-    // Lock loss
+    // Lock loss and stale aiding
     output logic              lock_lost_o,
-    output logic [SLOT_W-1:0] lock_lost_slot_o
+    output logic [SLOT_W-1:0] lock_lost_slot_o,
+    output logic              aid_stale_o
 );
 
   `include "lmk_assert.svh"
@@ -63,6 +72,8 @@ module lmk_loop_core
   band_e                          source_band_q;
   logic signed  [    INTEG_W-1:0] source_freq_q;
   logic signed  [    INTEG_W-1:0] source_accel_q;
+  logic signed  [     FRAC_W-1:0] source_aid_last_q;
+  logic                           source_aid_applied_q;
   logic                           stall;
   logic                           finish;
 
@@ -121,6 +132,7 @@ module lmk_loop_core
   // The pop is cycle 0 of a dump job, taken in the idle cycle that starts it.
   assign queue_pop_o = (job_q == JOB_IDLE) && !clone_pending && !queue_empty_i;
   assign init_done_o = init_done_q;
+  assign clearing_o  = job_q == JOB_CLEAR;
 
   // CLONE EVENTS
   // Two entries, served in order of arrival. The scheduler runs one clone at a time, and each
@@ -128,6 +140,7 @@ module lmk_loop_core
   logic clone_done;
 
   assign clone_done = (job_q == JOB_CLONE) && at(cycle_q, 2);
+  assign record_copy_o = clone_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,9 +175,11 @@ module lmk_loop_core
   always_ff @(posedge clk_i) begin
     if ((job_q == JOB_CLONE) && at(cycle_q, 1)) begin
       source_stage_q <= ram_rdata_i.stage;
-      source_band_q  <= ram_rdata_i.band;
-      source_freq_q  <= ram_rdata_i.freq;
+      source_band_q <= ram_rdata_i.band;
+      source_freq_q <= ram_rdata_i.freq;
       source_accel_q <= ram_rdata_i.accel;
+      source_aid_last_q <= ram_rdata_i.aid_last;
+      source_aid_applied_q <= ram_rdata_i.aid_applied;
     end
   end
 
@@ -178,6 +193,8 @@ module lmk_loop_core
     clone_state = '0;
     clone_state.generation = clone_generation;
     clone_state.band = source_band_q;
+    clone_state.aid_last = source_aid_last_q;
+    clone_state.aid_applied = source_aid_applied_q;
     if (source_stage_q != STAGE_EMPTY) begin
       clone_state.stage = STAGE_CLONED;
       clone_state.freq  = saturate_integ(sum);
@@ -229,21 +246,21 @@ module lmk_loop_core
       track   = !init && (state_q.stage == STAGE_TRACK);
       elapsed = EPOCH_LOW_W'(entry_q.epoch) - state_q.epoch_low;
       length  = entry_q.int_len;
-      if (entry_q.short_int && !init && (elapsed != '0)
+      if ((entry_q.kind == ENTRY_SHORT) && !init && (elapsed != '0)
           && (LEN_W'(elapsed) < entry_q.int_len)) begin
         length = LEN_W'(elapsed);
       end
       accept_q <= empty || !age[GEN_W-1];
       init_q <= init;
       from_clone_q <= !empty && (age == '0) && (state_q.stage == STAGE_CLONED);
-      run_filters_q <= track && entry_q.rate_hw && !entry_q.short_int;
+      run_filters_q <= track && entry_q.rate_hw && (entry_q.kind == ENTRY_DUMP);
       coast_q <= !init && entry_q.rate_hw;
-      dll_q <= !init && entry_q.rate_hw && !entry_q.short_int;
+      dll_q <= !init && entry_q.rate_hw && (entry_q.kind == ENTRY_DUMP);
       seed_q <= !track;
       length_q <= length;
       ambiguity_q <= track && profile.ambiguity && (length >= LEN_W'(4));
-      measure_q <= !entry_q.status && !entry_q.invalid;
-      commit_need_q <= !entry_q.status && !entry_q.invalid && entry_q.rate_hw && !entry_q.short_int;
+      measure_q <= (entry_q.kind == ENTRY_DUMP) || (entry_q.kind == ENTRY_SHORT);
+      commit_need_q <= (entry_q.kind == ENTRY_DUMP) && entry_q.rate_hw;
     end
   end
 
@@ -307,49 +324,93 @@ module lmk_loop_core
   logic signed [ CODE_INT_W-1:0] code_int;
   logic        [AVG_COUNT_W-1:0] avg_count;
 
+  // AIDING
+  logic signed [      MUL_W-1:0] aid_age;
+  logic signed [      MUL_W-1:0] aid_scaled_age;
+  logic signed [      MUL_W-1:0] aid_rate;
+  logic                          fresh;
+  logic signed [     FRAC_W-1:0] aid;
+  logic signed [    INTEG_W-1:0] freq_aided;
+  logic                          stale;
+
+  lmk_loop_aid u_aid (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_i     (dump_job),
+      .cycle_i      (cycle_q),
+      .product_i    (product),
+      .sample_time_i(entry_q.sample_time),
+      .next_len_i   (entry_q.next_len),
+      .band_i       (entry_q.band),
+      .carr_rate_i  (entry_q.carr_rate),
+      .aid_dump_i   (commit_need_q),
+      .init_i       (init_q),
+      .from_clone_i (from_clone_q),
+      .enable_i     (aid_enable_i),
+      .valid_i      (aid_valid_i),
+      .record_i     (record_i),
+      .max_age_i    (aid_cfg_i.max_age),
+      .freq_i       (state_q.freq),
+      .aid_last_i   (state_q.aid_last),
+      .aid_applied_i(state_q.aid_applied),
+      .age_o        (aid_age),
+      .scaled_age_o (aid_scaled_age),
+      .rate_o       (aid_rate),
+      .fresh_o      (fresh),
+      .aid_o        (aid),
+      .freq_o       (freq_aided)
+  );
+
+  // An initializing dump other than a clone's first starts with AF clear.
+  assign stale = aid_enable_i && !fresh
+               && ((state_q.aid_applied && !(init_q && !from_clone_q)) || state_q.aid_stale);
+
   // DISCRIMINATORS AND OPERANDS
-  logic signed [      MUL_W-1:0] dot_q;
-  logic        [    MAG_P_W-1:0] mag_q;
+  logic signed [  MUL_W-1:0] dot_q;
+  logic        [MAG_P_W-1:0] mag_q;
 
   lmk_loop_disc u_disc (
-      .clk_i          (clk_i),
-      .active_i       (dump_job),
-      .cycle_i        (cycle_q),
-      .pll_k_i        (profile.pll_k),
-      .fll_k_i        (profile.fll_k),
-      .dll_k_i        (profile.dll_k),
-      .band_i         (entry_q.band),
-      .fdma_i         (entry_q.fdma),
-      .prev_i_i       (state_q.prev_i),
-      .prev_q_i       (state_q.prev_q),
-      .norm_i_i       (norm_i),
-      .norm_q_i       (norm_q),
-      .rst_ni         (rst_ni),
-      .product_o      (product),
-      .prev_angle_i   (state_q.prev_angle),
-      .amb_i          (state_q.amb),
-      .step_before_i  (state_q.step_before),
-      .fll_disc_last_i(state_q.fll_disc),
-      .pulled_i       (state_q.pulled),
-      .ambiguity_i    (ambiguity_q),
-      .length_i       (length_q),
-      .pair_zero_i    (pair_zero),
-      .delta_i        (delta),
-      .log_ratio_i    (log_ratio),
-      .code_frac_i    (code_frac),
-      .samples_i      (samples),
-      .change_i_i     (change_i),
-      .change_q_i     (change_q),
-      .mag_change_i   (mag_change),
-      .mag_last_i     (state_q.mag_last),
-      .power_ratio_i  (power_ratio),
-      .dot_o          (dot_q),
-      .angle_o        (angle_q),
-      .mag_o          (mag_q),
-      .amb_o          (amb_q),
-      .pll_disc_o     (pll_disc_q),
-      .fll_disc_o     (fll_disc_q),
-      .dll_disc_o     (dll_disc_q)
+      .clk_i           (clk_i),
+      .active_i        (dump_job),
+      .cycle_i         (cycle_q),
+      .pll_k_i         (profile.pll_k),
+      .fll_k_i         (profile.fll_k),
+      .dll_k_i         (profile.dll_k),
+      .band_i          (entry_q.band),
+      .fdma_i          (entry_q.fdma),
+      .prev_i_i        (state_q.prev_i),
+      .prev_q_i        (state_q.prev_q),
+      .norm_i_i        (norm_i),
+      .norm_q_i        (norm_q),
+      .rst_ni          (rst_ni),
+      .product_o       (product),
+      .prev_angle_i    (state_q.prev_angle),
+      .amb_i           (state_q.amb),
+      .step_before_i   (state_q.step_before),
+      .fll_disc_last_i (state_q.fll_disc),
+      .pulled_i        (state_q.pulled),
+      .ambiguity_i     (ambiguity_q),
+      .length_i        (length_q),
+      .pair_zero_i     (pair_zero),
+      .delta_i         (delta),
+      .log_ratio_i     (log_ratio),
+      .code_frac_i     (code_frac),
+      .samples_i       (samples),
+      .change_i_i      (change_i),
+      .change_q_i      (change_q),
+      .mag_change_i    (mag_change),
+      .mag_last_i      (state_q.mag_last),
+      .power_ratio_i   (power_ratio),
+      .aid_age_i       (aid_age),
+      .aid_scaled_age_i(aid_scaled_age),
+      .aid_rate_i      (aid_rate),
+      .dot_o           (dot_q),
+      .angle_o         (angle_q),
+      .mag_o           (mag_q),
+      .amb_o           (amb_q),
+      .pll_disc_o      (pll_disc_q),
+      .fll_disc_o      (fll_disc_q),
+      .dll_disc_o      (dll_disc_q)
   );
 
   // LOCK DETECTORS AND C/N0
@@ -434,7 +495,8 @@ module lmk_loop_core
       .next_len_i   (entry_q.next_len),
       .carr_rate_i  (entry_q.carr_rate),
       .code_rate_i  (entry_q.code_rate),
-      .freq_i       (state_q.freq),
+      .freq_i       (freq_aided),
+      .aid_i        (aid),
       .accel_i      (state_q.accel),
       .carr_ref_i   (state_q.carr_ref),
       .code_ref_i   (state_q.code_ref),
@@ -473,10 +535,10 @@ module lmk_loop_core
   always_comb begin
     next_state  = state_q;
     write_state = accept_q;
-    if (entry_q.status) begin
+    if (entry_q.kind == ENTRY_STATUS) begin
       next_state = '0;
       next_state.generation = entry_q.generation;
-    end else if (entry_q.invalid) begin
+    end else if (entry_q.kind == ENTRY_INVALID) begin
       write_state = accept_q && !init_q;
       next_state.stage = STAGE_PRIME;
       next_state.epoch_low = EPOCH_LOW_W'(entry_q.epoch);
@@ -518,6 +580,14 @@ module lmk_loop_core
       next_state.pll_disc = init_q ? PLL_DISC_W'(angle_q) : pll_disc_q;
       next_state.fll_disc = init_q ? '0 : fll_disc_q;
       next_state.dll_disc = dll_disc_q;
+      if (commit_need_q) begin
+        next_state.aid_last = aid;
+        next_state.aid_applied = fresh;
+        next_state.aid_stale = stale;
+      end else if (init_q && !from_clone_q) begin
+        next_state.aid_last = '0;
+        next_state.aid_applied = 1'b0;
+      end
     end
   end
 
@@ -565,6 +635,8 @@ module lmk_loop_core
   assign refused_slot_o = commit_slot_q;
   assign lock_lost_o = finish && accept_q && write_state && measure_q && !init_q && lost_event;
   assign lock_lost_slot_o = entry_q.slot;
+  assign aid_stale_o = finish && accept_q && write_state && commit_need_q && stale
+                     && !state_q.aid_stale;
 
 
   // WINDOW ACCESS

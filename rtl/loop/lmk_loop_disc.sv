@@ -25,6 +25,9 @@ module lmk_loop_disc
     input logic signed [MUL_W-1:0] mag_change_i,  // change of the prompt magnitude DA
     input logic [MAG_P_W-1:0] mag_last_i,  // PM of the state
     input logic signed [LOG_W:0] power_ratio_i,
+    input logic signed [MUL_W-1:0] aid_age_i,  // sat_32(age), q and RR of the aiding
+    input logic signed [MUL_W-1:0] aid_scaled_age_i,
+    input logic signed [MUL_W-1:0] aid_rate_i,
     input logic signed [ANGLE_W-1:0] prev_angle_i,  // EP, K, S2 and DF of the state
     input logic signed [AMB_W-1:0] amb_i,
     input logic signed [STEP_W-1:0] step_before_i,
@@ -140,6 +143,10 @@ module lmk_loop_disc
         mul_a = prev_q;
         mul_b = prompt_q;
       end
+      JOB_CYCLE_W'(9): begin
+        mul_a = aid_age_i;
+        mul_b = MUL_W'(AID_SCALE);
+      end
       JOB_CYCLE_W'(14): begin
         mul_a = change_i_i;
         mul_b = change_i_i;
@@ -147,6 +154,10 @@ module lmk_loop_disc
       JOB_CYCLE_W'(15): begin
         mul_a = change_q_i;
         mul_b = change_q_i;
+      end
+      JOB_CYCLE_W'(16): begin
+        mul_a = aid_rate_i;
+        mul_b = aid_scaled_age_i;
       end
       JOB_CYCLE_W'(23): begin
         mul_a = MUL_W'(mag_q);
@@ -177,7 +188,7 @@ module lmk_loop_disc
         mul_a = MUL_W'({1'b0, fll_k_i[0]});
         mul_b = MUL_W'(fll_disc_q);
       end
-      JOB_CYCLE_W'(43): begin
+      JOB_CYCLE_W'(44): begin
         mul_a = MUL_W'({1'b0, aid_ratio(band_i, fdma_i)});
         mul_b = MUL_W'(delta_i);
       end
@@ -306,7 +317,9 @@ module lmk_loop_disc
   `LMK_ASSERT(CordicResultOnSchedule, active_i && (at_cycle(cycle_i, 22) || at_cycle(cycle_i, 30
                                       ) || at_cycle(cycle_i, 42) || at_cycle(cycle_i, 60
                                       )) |-> cordic_valid_out, clk_i, rst_ni)
-  `LMK_ASSERT(ProductOnSchedule, active_i && (at_cycle(cycle_i, 28) || at_cycle(cycle_i, 49
+  `LMK_ASSERT(ProductOnSchedule, active_i && (at_cycle(cycle_i, 13) || at_cycle(cycle_i, 20
+                                 ) || at_cycle(cycle_i, 28) || at_cycle(cycle_i, 48
+                                 ) || at_cycle(cycle_i, 49
                                  ) || at_cycle(cycle_i, 50) || at_cycle(cycle_i, 65
                                  ) || at_cycle(cycle_i, 71)) |-> mul_valid_out, clk_i, rst_ni)
   `LMK_ASSERT(MagnitudeFits, active_i && at_cycle(cycle_i, 22

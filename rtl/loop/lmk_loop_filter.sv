@@ -19,7 +19,8 @@ module lmk_loop_filter
     input  logic        [      LEN_W-1:0] next_len_i,     // length of the next integration
     input  logic        [     FRAC_W-1:0] carr_rate_i,    // the dump's rates
     input  logic        [     FRAC_W-1:0] code_rate_i,
-    input  logic signed [    INTEG_W-1:0] freq_i,         // the slot's state
+    input  logic signed [    INTEG_W-1:0] freq_i,         // F after the aiding rules
+    input  logic signed [     FRAC_W-1:0] aid_i,          // aid of the commit
     input  logic signed [    INTEG_W-1:0] accel_i,
     input  logic signed [     FRAC_W-1:0] carr_ref_i,
     input  logic        [     FRAC_W-1:0] code_ref_i,
@@ -29,7 +30,7 @@ module lmk_loop_filter
     output logic signed [    INTEG_W-1:0] freq_o,
     output logic signed [    INTEG_W-1:0] accel_o,
     output logic signed [     FRAC_W-1:0] carr_rate_o,
-    output logic signed [       FRAC_W:0] delta_o,        // multiplier operand on cycle 43
+    output logic signed [       FRAC_W:0] delta_o,        // multiplier operand on cycle 44
     output logic        [     FRAC_W-1:0] code_rate_o,
     output logic        [CODE_FRAC_W-1:0] code_frac_o,    // multiplier operand on cycle 67
     output logic        [  SAMPLES_W-1:0] samples_o,
@@ -61,6 +62,7 @@ module lmk_loop_filter
   logic signed [    INTEG_W+1:0] freq_part_q;
   logic        [        LOW_W:0] scaled_low_q;    // low half of F plus L A with its carry
   logic signed [    INTEG_W-1:0] freq_new_q;
+  logic signed [     FRAC_W-1:0] carr_filter_q;   // sat_32(F >>> (16 + b))
   logic signed [     FRAC_W-1:0] carr_out_q;
   logic signed [       FRAC_W:0] delta_q;
   logic signed [     FRAC_W-1:0] carr_base_q;     // rate that the carrier change is taken from
@@ -119,8 +121,9 @@ module lmk_loop_filter
 
   // INTEGRATORS
   always_comb begin
+    // The first-dump rule for F is taken with the aiding rules, ahead of the filter.
     if (init_i) begin
-      freq_out  = from_clone_i ? freq_i : INTEG_W'($signed(carr_rate_i)) <<< (16 + int'(band_i));
+      freq_out  = freq_i;
       accel_out = from_clone_i ? accel_i : '0;
     end else if (coast_i) begin
       freq_out  = freq_new_q;
@@ -192,21 +195,32 @@ module lmk_loop_filter
         carr_base_q <= $signed(init_i ? carr_rate_i : carr_ref_i);
         rate = freq_out >>> (16 + int'(band_i));
         if (rate > INTEG_W'(32'sh7fffffff)) begin
-          carr_out_q <= 32'sh7fffffff;
+          carr_filter_q <= 32'sh7fffffff;
         end else if (rate < INTEG_W'(-33'sh80000000)) begin
+          carr_filter_q <= -32'sh80000000;
+        end else begin
+          carr_filter_q <= FRAC_W'(rate);
+        end
+      end
+      if (at_cycle(cycle_i, 42)) begin
+        logic signed [FRAC_W:0] rate;
+        rate = (FRAC_W + 1)'(carr_filter_q) + (FRAC_W + 1)'(aid_i);
+        if (rate > (FRAC_W + 1)'(32'sh7fffffff)) begin
+          carr_out_q <= 32'sh7fffffff;
+        end else if (rate < -(FRAC_W + 1)'(33'sh80000000)) begin
           carr_out_q <= -32'sh80000000;
         end else begin
           carr_out_q <= FRAC_W'(rate);
         end
       end
-      if (at_cycle(cycle_i, 42)) begin
+      if (at_cycle(cycle_i, 43)) begin
         delta_q <= (FRAC_W + 1)'(carr_out_q) - (FRAC_W + 1)'(carr_base_q);
       end
 
       // CODE RATE WITH 16 BITS BELOW THE NCO'S
       if (at_cycle(cycle_i, 46)) code_base_q <= init_i ? code_rate_i : code_ref_i;
-      if (at_cycle(cycle_i, 47)) aid_term_q <= AID_W'(product_i >>> 24);
-      if (at_cycle(cycle_i, 48)) begin
+      if (at_cycle(cycle_i, 48)) aid_term_q <= AID_W'(product_i >>> 24);
+      if (at_cycle(cycle_i, 49)) begin
         code_aided_q <= (CODE_W'({1'b0, code_base_q}) <<< CODE_FRAC_W) + CODE_W'(aid_term_q);
       end
       if (at_cycle(cycle_i, 65)) begin
