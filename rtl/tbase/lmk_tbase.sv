@@ -71,15 +71,29 @@ module lmk_tbase
 
   assign cycle_time = strobe_i ? {count_q[TIME_W-2:0], 1'b0} : odd_time_q;
 
+  // Event tags start from N - 2, kept beside the counter.
+  logic [TIME_W-2:0] tag_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_base_q <= '1 - 1'b1;
+    end else if (strobe_i) begin
+      tag_base_q <= count_q[TIME_W-2:0] - 1'b1;
+    end
+  end
+
   // TIC SOURCES
   // The periodic sum is formed in two halves, with the upper half chosen by the carry of the
-  // lower. The period is below 2^32, so the upper half only ever adds that carry.
+  // lower. The period is below 2^32, so the upper half only ever adds that carry. The period is
+  // taken from a copy one cycle behind the register file, because the register file's flops sit
+  // far across the die and the sum would not close behind them.
   localparam int unsigned HALF_W = TIME_W / 2;
   localparam int unsigned QUAD_W = HALF_W - 2;  // lower half above the two zero bits
   localparam logic [QUAD_W+HALF_W-1:0] REQUEST_FIRST = (QUAD_W + HALF_W)'(2);  // 8 for N = 0
 
   logic                     periodic_on_q;
   logic [       TIME_W-1:0] periodic_next_q;
+  logic [       HALF_W-1:2] tic_period_q;
   logic [       HALF_W-1:0] periodic_upper_inc;
   logic [         HALF_W:0] periodic_lower_sum;
   logic [       TIME_W-1:0] periodic_sum;
@@ -97,8 +111,7 @@ module lmk_tbase
 
   // Next periodic sample
   assign periodic_upper_inc = periodic_next_q[TIME_W-1:HALF_W] + 1'b1;
-  assign periodic_lower_sum = {1'b0, periodic_next_q[HALF_W-1:0]}
-                            + {1'b0, cfg_i.tic_period[HALF_W-1:2], 2'b00};
+  assign periodic_lower_sum = {1'b0, periodic_next_q[HALF_W-1:0]} + {1'b0, tic_period_q, 2'b00};
   assign periodic_sum = {
     periodic_lower_sum[HALF_W] ? periodic_upper_inc : periodic_next_q[TIME_W-1:HALF_W],
     periodic_lower_sum[HALF_W-1:0]
@@ -129,10 +142,12 @@ module lmk_tbase
     if (!rst_ni) begin
       periodic_on_q <= 1'b0;
       periodic_next_q <= '0;
+      tic_period_q <= '0;
       request_pending_q <= 1'b0;
       request_sample_q <= '0;
     end else begin
       periodic_on_q <= cfg_i.tic_periodic;
+      tic_period_q <= cfg_i.tic_period[HALF_W-1:2];
       if (cfg_i.tic_periodic && !periodic_on_q) begin
         periodic_next_q <= {cfg_i.tic_first[TIME_W-1:2], 2'b00};
       end else if (periodic_due) begin
@@ -399,7 +414,8 @@ module lmk_tbase
         .event_i(event_i[e]),
         .enable_i(cfg_i.event_enable[e]),
         .edge_i(cfg_i.event_edge[e]),
-        .time_i(cycle_time),
+        .strobe_i(strobe_i),
+        .base_i(tag_base_q),
         .detect_o(detect[e]),
         .missed_o(missed[e]),
         .missed_count_o(missed_count[e]),
@@ -415,22 +431,39 @@ module lmk_tbase
   // missed edge. The backlog saturates, which takes both pins toggling at nearly every cycle.
   localparam int unsigned BACKLOG_W = 17;
 
+  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = '1;
+
   logic [BACKLOG_W-1:0] miss_backlog_q;
-  logic [BACKLOG_W-1:0] miss_sum;
+  logic [BACKLOG_W-1:0] backlog_next;
   logic                 miss_pulse;
   logic                 miss_pulse_q;
   logic                 event_q;
+  logic [BACKLOG_W-1:0] backlog_left[NUM_EVENT+1];  // next backlog for 0, 1 or 2 misses
+  logic [    EVENT_W:0] miss_count;
 
+  // The detections arrive late from the register file's enables, so the next backlog for each
+  // count of misses is formed from the backlog alone and the count only picks one.
   always_comb begin
-    miss_sum = miss_backlog_q;
-    for (int unsigned e = 0; e < NUM_EVENT; e++) begin
-      if (missed[e] && (miss_sum != '1)) begin
-        miss_sum = miss_sum + 1'b1;
+    for (int unsigned n = 0; n <= NUM_EVENT; n++) begin
+      logic [BACKLOG_W-1:0] sum;
+      sum = miss_backlog_q;
+      for (int unsigned e = 0; e < n; e++) begin
+        if (sum != BACKLOG_MAX) begin
+          sum = sum + 1'b1;
+        end
       end
+      backlog_left[n] = (sum != '0) ? sum - 1'b1 : '0;
+    end
+    miss_count = '0;
+    for (int unsigned e = 0; e < NUM_EVENT; e++) begin
+      miss_count = miss_count + (EVENT_W + 1)'(missed[e]);
     end
   end
 
-  assign miss_pulse = miss_sum != '0;
+  // Check the count before the read so that synthesis sees it bounded
+  assign backlog_next = (int'(miss_count) <= NUM_EVENT) ? backlog_left[miss_count]
+                      : backlog_left[NUM_EVENT];
+  assign miss_pulse = (miss_backlog_q != '0) || (|missed);
 
   // Both pulses leave a register, one cycle after the detection cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,7 +472,7 @@ module lmk_tbase
       miss_pulse_q <= 1'b0;
       event_q <= 1'b0;
     end else begin
-      miss_backlog_q <= miss_pulse ? miss_sum - 1'b1 : '0;
+      miss_backlog_q <= backlog_next;
       miss_pulse_q <= miss_pulse;
       event_q <= |detect;
     end
@@ -448,6 +481,7 @@ module lmk_tbase
   // PPS
   logic              pps_on_q;
   logic [TIME_W-1:0] pps_next_q;
+  logic [TIME_W-1:0] pps_period_q;  // copy of the period, one cycle behind
   logic              pps_q;
   logic [      31:0] pps_left_q;
   logic              pps_hit;
@@ -458,11 +492,11 @@ module lmk_tbase
 
   assign pps_hit = pps_on_q && cfg_i.pps_enable && (cycle_time == pps_next_q);
 
-  // Both upper sums are formed beside the lower one, which picks between them.
-  assign pps_lower_sum = {1'b0, pps_next_q[HALF_W-1:0]} + {1'b0, cfg_i.pps_period[HALF_W-1:0]};
-  assign pps_upper_sum = pps_next_q[TIME_W-1:HALF_W] + cfg_i.pps_period[TIME_W-1:HALF_W];
-  assign pps_upper_carry = pps_next_q[TIME_W-1:HALF_W] + cfg_i.pps_period[TIME_W-1:HALF_W]
-                         + 1'b1;
+  // Both upper sums are formed beside the lower one, which picks between them. The period comes
+  // from a local copy, as the TIC period does.
+  assign pps_lower_sum = {1'b0, pps_next_q[HALF_W-1:0]} + {1'b0, pps_period_q[HALF_W-1:0]};
+  assign pps_upper_sum = pps_next_q[TIME_W-1:HALF_W] + pps_period_q[TIME_W-1:HALF_W];
+  assign pps_upper_carry = pps_next_q[TIME_W-1:HALF_W] + pps_period_q[TIME_W-1:HALF_W] + 1'b1;
   assign pps_sum = {
     pps_lower_sum[HALF_W] ? pps_upper_carry : pps_upper_sum, pps_lower_sum[HALF_W-1:0]
   };
@@ -471,10 +505,12 @@ module lmk_tbase
     if (!rst_ni) begin
       pps_on_q <= 1'b0;
       pps_next_q <= '0;
+      pps_period_q <= '0;
       pps_q <= 1'b0;
       pps_left_q <= '0;
     end else begin
       pps_on_q <= cfg_i.pps_enable;
+      pps_period_q <= cfg_i.pps_period;
       if (!cfg_i.pps_enable) begin
         pps_q <= 1'b0;
         pps_left_q <= '0;
@@ -521,8 +557,7 @@ module lmk_tbase
   `LMK_ASSERT_KNOWN(a_tic_known, tic_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_pps_known, pps_o, clk_i, rst_ni)
   `LMK_ASSERT(a_periodic_sum,
-              periodic_sum == periodic_next_q + TIME_W'({cfg_i.tic_period[31:2], 2'b00}), clk_i,
-              rst_ni)
+              periodic_sum == periodic_next_q + TIME_W'({tic_period_q, 2'b00}), clk_i, rst_ni)
   `LMK_ASSERT(a_request_next, {request_next_q, 2'b00} == ((count_q + TIME_W'(11)) & ~TIME_W'(3)),
               clk_i, rst_ni)
   `LMK_ASSERT(a_tic_aligned, !active_q || (tic_sample_q[1:0] == 2'b00), clk_i, rst_ni)
@@ -539,6 +574,8 @@ module lmk_tbase
   `LMK_COVER(c_pps, pps_hit, clk_i, rst_ni)
   `LMK_COVER(c_double_miss, &missed, clk_i, rst_ni)
   `LMK_ASSERT(a_miss_pulse, (|missed) |=> event_missed_o, clk_i, rst_ni)
+  `LMK_ASSERT(a_tag_base, tag_base_q == count_q[TIME_W-2:0] - (TIME_W - 1)'(2), clk_i, rst_ni)
+  `LMK_ASSERT(a_odd_time, odd_time_q == {count_q[TIME_W-2:0], 1'b0} - 1'b1, clk_i, rst_ni)
   `LMK_ASSERT(a_free_empty, free_q == ($past(rst_ni) && !rec_valid_q), clk_i, rst_ni)
 
 endmodule

@@ -7,7 +7,8 @@ module lmk_tbase_event
     input  logic              event_i,
     input  logic              enable_i,
     input  logic [       1:0] edge_i,          // bit 0 rising, bit 1 falling
-    input  logic [TIME_W-1:0] time_i,          // cycle time of this cycle
+    input  logic              strobe_i,
+    input  logic [TIME_W-2:0] base_i,          // N - 2, modulo 2^63
     output logic              detect_o,        // an edge was queued
     output logic              missed_o,        // an edge found the queue full
     output logic [      15:0] missed_count_o,
@@ -21,11 +22,14 @@ module lmk_tbase_event
 
   localparam int unsigned DEPTH = 4;
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam logic [TIME_W-1:0] DETECT_LATENCY = TIME_W'(2);
 
+  // The tag, the cycle time of the detection cycle minus 2, is 2N - 2 in a strobe cycle and
+  // 2N - 3 in any other. An entry keeps N - 2 and the strobe, and the tag is formed where it is
+  // read, because the strobe comes from the pin register at the top and leaves no time for a sum.
   typedef struct packed {
     logic              rising;
-    logic [TIME_W-1:0] tag;
+    logic              strobe;
+    logic [TIME_W-2:0] base;
   } entry_t;
 
   logic             level;
@@ -93,13 +97,16 @@ module lmk_tbase_event
   // Queue data needs no reset, because an entry is only read after it was written.
   always_ff @(posedge clk_i) begin
     if (push) begin
-      queue_q[write_ptr_q[PTR_W-1:0]] <= '{rising: rising, tag: time_i - DETECT_LATENCY};
+      queue_q[write_ptr_q[PTR_W-1:0]] <= '{rising: rising, strobe: strobe_i, base: base_i};
     end
   end
 
+  entry_t head;
+
+  assign head = queue_q[read_ptr_q[PTR_W-1:0]];
   assign tag_valid_o = !empty;
-  assign tag_o = queue_q[read_ptr_q[PTR_W-1:0]].tag;
-  assign tag_rising_o = queue_q[read_ptr_q[PTR_W-1:0]].rising;
+  assign tag_o = {head.base + (TIME_W - 1)'(head.strobe), !head.strobe};
+  assign tag_rising_o = head.rising;
   assign detect_o = push;
   assign missed_o = detect && full;
   assign missed_count_o = missed_q;
