@@ -284,6 +284,10 @@ module lmk_corr_nco
   // outcome selects, so the carries into the chip leave a register. Each sum is the fraction at
   // the running pair's start plus a constant of the block, which is formed from the active
   // context over cycles 0 and 1.
+  // The round time reaches every engine across the die, so none of these wide registers waits on
+  // it. The partial sums are formed in every cycle, because the active context holds from the
+  // swap to the next, and the constants load on a copy of prepare_i, as load_i always follows
+  // prepare_i by one cycle (asserted below).
   localparam int unsigned CODE_STEP_SHIFT = 17;
 
   logic        [    FRAC_W-1:0] step_low;   // modulo one chip, the sign is taken apart
@@ -303,6 +307,7 @@ module lmk_corr_nco
   corr_const_t                  const_hit1_q;    // the next pair, after an update on lane 1
   corr_const_t                  const_next;
   logic                         rate_done_q;     // the rate update was applied in this block
+  logic                         prepare_q;       // load_i in this cycle
   corr_code_t  [           1:0] code_now;
   corr_code_t  [           1:0] code_next;
   corr_code_t  [           1:0] code_hit0;
@@ -330,17 +335,17 @@ module lmk_corr_nco
       const_hit0_q <= '0;
       const_hit1_q <= '0;
       rate_done_q <= 1'b0;
+      prepare_q <= 1'b0;
       code_q <= '0;
     end else begin
-      if (prepare_i) begin
-        rate3_q <= rate + (rate << 1);
-        rate_new3_q <= rate_new + (rate_new << 1);
-        s_rn_q <= step + rate_new;
-        s_2rn_q <= step + (rate_new << 1);
-        r_s_q <= rate + step;
-        r2_s_q <= (rate << 1) + step;
-      end
-      if (load_i) begin
+      prepare_q <= prepare_i;
+      rate3_q <= rate + (rate << 1);
+      rate_new3_q <= rate_new + (rate_new << 1);
+      s_rn_q <= step + rate_new;
+      s_2rn_q <= step + (rate_new << 1);
+      r_s_q <= rate + step;
+      r2_s_q <= (rate << 1) + step;
+      if (prepare_q) begin
         const_now_q <= '{
             start: '0,
             r: rate,
@@ -561,6 +566,7 @@ module lmk_corr_nco
               rst_ni)
   `LMK_ASSERT(chip_near_lane1, chip1 == chip_info(after[0].chip, len), clk_i, rst_ni)
   `LMK_ASSERT(late_index_range, load_i |-> (late_index < 2'd3), clk_i, rst_ni)
+  `LMK_ASSERT(load_after_prepare, load_i == prepare_q, clk_i, rst_ni)
   `LMK_ASSERT(carr_delta_range,
               processing_i |-> ($signed(after[1].carr_phase[PHASE64_W-1:FRAC_W]) >= -3)
                                && ($signed(after[1].carr_phase[PHASE64_W-1:FRAC_W]) <= 3),
