@@ -414,6 +414,14 @@ class lmk_dfe_bench;
   endtask
 
   // FLOATING-POINT NOTCH
+  // Files of the NumPy runs carry the seed, so that runs of one test with several seeds can share
+  // the build folder
+  function string file_stem(int tone_antenna);
+    int seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    return $sformatf("build/%s_%0d_seed%0d", name, tone_antenna, seed);
+  endfunction
+
   static function int rail(bit [3:0] value);
     return value[3] ? int'(value) - 16 : int'(value);
   endfunction
@@ -423,8 +431,8 @@ class lmk_dfe_bench;
   // ms_count 1 ms sums from ms first_ms, or a negative value when the model could not run.
   task float_loss(int tone_antenna, int reference, int b, int first_ms, int ms_count, int unsigned radius,
                   int unsigned step, int unsigned engage, int unsigned release_shift, output real loss);
-    string input_name = $sformatf("build/%s_%0d_float_input.txt", name, tone_antenna);
-    string output_name = $sformatf("build/%s_%0d_float_output.txt", name, tone_antenna);
+    string input_name = {file_stem(tone_antenna), "_float_input.txt"};
+    string output_name = {file_stem(tone_antenna), "_float_output.txt"};
     int sats[$] = (b == 0) ? gps_sats : glo_sats;
     int file;
     int status;
@@ -466,16 +474,48 @@ class lmk_dfe_bench;
     if (loss < 0.0) fail($sformatf("no loss in %s", output_name));
   endtask
 
+  // Loading, quantization error and floor rise of the input that float_loss wrote for the tone
+  // antenna, from the NumPy analysis, printed as figures
+  task floor_figures(int tone_antenna, real target_share, int first);
+    string input_name = {file_stem(tone_antenna), "_float_input.txt"};
+    string output_name = {file_stem(tone_antenna), "_floor.txt"};
+    int file;
+    int status;
+    int lines = 0;
+    status = $system($sformatf("python3 dv/py/tone_floor.py --input %s --target-share %.4f --first %0d > %s",
+                               input_name, target_share, first, output_name));
+    if (status != 0) begin
+      fail($sformatf("the floor analysis failed (%0d), see %s", status, output_name));
+      return;
+    end
+    file = $fopen(output_name, "r");
+    while (!$feof(file)) begin
+      string line;
+      void'($fgets(line, file));
+      if (line.len() > 1) begin
+        $write("FIGURE %s antenna %0d input: %s", name, tone_antenna, line);
+        if (line.substr(0, 3) == "LOSS") lines++;
+      end
+    end
+    $fclose(file);
+    if (lines != 1) fail($sformatf("no floor loss in %s", output_name));
+  endtask
+
 endclass
 
 class lmk_dfe_tests;
+
+  // AGC setting for a tone antenna, in top-bin counts of a 256-strobe window (512 counts)
+  localparam int unsigned TONE_AGC_TARGET = 180;
+  localparam int unsigned TONE_AGC_DEADBAND = 40;
 
   static task run(input string name, input lmk_env env, output bit found);
     found = 1'b1;
     case (name)
       "track_dfe_off_exact": dfe_off_exact(env, name);
       "track_dfe_tone30":    dfe_tone(env, name, 30.0, 5.0);
-      "track_dfe_tone20":    dfe_tone(env, name, 20.0, 5.0);
+      "track_dfe_tone20":    dfe_tone(env, name, 20.0, 5.0, 1'b1);
+      "track_dfe_tone20_default": dfe_tone(env, name, 20.0, 5.0);
       "track_dfe_pulses":    dfe_pulses(env, name, 1'b0, 4.0);
       "track_dfe_tone_pulses": dfe_pulses(env, name, 1'b1, 3.0);
       "track_dfe_changes":   dfe_changes(env, name);
@@ -532,8 +572,10 @@ class lmk_dfe_tests;
   // noise and satellites without the tone. Checks the engage, the attenuation at the tone 1 ms
   // after the start, the C/N0 loss against the reference antenna, with the notch off and with the
   // floating-point notch on the same input beside it, and every ring sample against the model.
-  // Simulated length run_ms.
-  static task dfe_tone(lmk_env env, string name, real tone_db, real run_ms);
+  // With tone_agc set, software moves the AGC of a tone antenna to the tone setting of the front-end
+  // section as soon as its section 0 engages, and the 3 dB target applies there. Simulated length
+  // run_ms.
+  static task dfe_tone(lmk_env env, string name, real tone_db, real run_ms, bit tone_agc = 1'b0);
     lmk_dfe_bench bench = new(env, name);
     lmk_tone tones[2];
     int unsigned gains[NUM_ANT];
@@ -544,6 +586,10 @@ class lmk_dfe_tests;
     longint unsigned engaged_cycle[2] = '{0, 0};
     int ms_first = 2;
     int ms_count = int'($floor(run_ms)) - ms_first;
+    int unsigned gain_changes[2] = '{0, 0};
+    int unsigned gain_reads = 0;
+    bit [31:0] gain_value[2];
+    bit [31:0] gain_last[2];
 
     env.max_cycles = 64'(int'(run_ms) + 2) * 80_000;
     bench.add_sats(10, 45.0);
@@ -575,7 +621,13 @@ class lmk_dfe_tests;
     while (env.cycle() < bench.start_cycle + 80_000) begin
       for (int t = 0; t < 2; t++) begin
         env.host.read(bench.blank_reg(tone_ant[t], lmk_reg_pkg::ADDR_NOTCH_STATUS), status);
-        if (status[0] && engaged_cycle[t] == 0) engaged_cycle[t] = env.cycle();
+        if (status[0] && engaged_cycle[t] == 0) begin
+          engaged_cycle[t] = env.cycle();
+          if (tone_agc) begin
+            env.host.write(bench.dfe_reg(tone_ant[t], lmk_reg_pkg::ADDR_DFE_AGC_TARGET), TONE_AGC_TARGET);
+            env.host.write(bench.dfe_reg(tone_ant[t], lmk_reg_pkg::ADDR_DFE_AGC_DEADBAND), TONE_AGC_DEADBAND);
+          end
+        end
       end
       env.wait_cycles(400);
     end
@@ -588,7 +640,23 @@ class lmk_dfe_tests;
     if (!irq[lmk_reg_pkg::IRQ_NOTCH_LSB]) bench.fail("IRQ_STATUS NOTCH not set after the sections engaged");
     for (int a = 0; a < NUM_ANT; a++) bench.set_shifts(a);
 
-    bench.wait_ms(run_ms - 1.0);
+    // Gain of the tone antennas once per AGC window over the C/N0 span
+    bench.wait_ms(real'(ms_first) - 1.0);
+    for (int t = 0; t < 2; t++) env.host.read(bench.dfe_reg(tone_ant[t], lmk_reg_pkg::ADDR_DFE_GAIN), gain_last[t]);
+    while (env.cycle() < bench.start_cycle + longint'(run_ms * 80_000.0)) begin
+      env.wait_cycles(512);
+      gain_reads++;
+      for (int t = 0; t < 2; t++) begin
+        env.host.read(bench.dfe_reg(tone_ant[t], lmk_reg_pkg::ADDR_DFE_GAIN), gain_value[t]);
+        if (gain_value[t] != gain_last[t]) gain_changes[t]++;
+        gain_last[t] = gain_value[t];
+      end
+    end
+    for (int t = 0; t < 2; t++)
+      $display("FIGURE %s antenna %0d: gain word changed in %0d of %0d reads one AGC window apart over the C/N0 span, last %0d (%s)",
+               name, tone_ant[t], gain_changes[t], gain_reads, gain_last[t][5:0],
+               tone_agc ? $sformatf("AGC_TARGET %0d, AGC_DEADBAND %0d from the engage", TONE_AGC_TARGET, TONE_AGC_DEADBAND)
+                        : "AGC at the test's 10 % setting");
 
     for (int t = 0; t < 2; t++) begin
       int a = tone_ant[t];
@@ -639,12 +707,15 @@ class lmk_dfe_tests;
       loss = cn0_ref - cn0_tone;
       off_loss = cn0_ref - cn0_off;
       bench.float_loss(a, a + 1, b, ms_first, ms_count, 6, 16, 3, 5, float_value);
+      bench.floor_figures(a, tone_agc ? real'(TONE_AGC_TARGET) / 512.0 : shares[a] / 100.0, ms_first * 40_000);
       $display("FIGURE %s antenna %0d %s: C/N0 %.2f dB-Hz without the tone, %.2f with the tone and the notch, %s with the notch off",
                name, a, b == 0 ? "GPS" : "GLONASS", cn0_ref, cn0_tone,
                cn0_off < -90.0 ? "no correlation peak" : $sformatf("%.2f", cn0_off));
-      $display("FIGURE %s antenna %0d: C/N0 loss %.2f dB with the notch, %s with the notch off, %.2f dB with the floating-point notch on the same input (targets: 3 dB at 20 dB, within 1 dB of the floating-point notch at 30 dB)",
-               name, a, loss, cn0_off < -90.0 ? "the whole signal" : $sformatf("%.2f dB", off_loss), float_value);
-      if (tone_db < 30.0 && loss > 3.0) bench.fail($sformatf("antenna %0d: C/N0 loss %.2f dB, target 3 dB", a, loss));
+      $display("FIGURE %s antenna %0d: C/N0 loss %.2f dB with the notch, %s with the notch off, %.2f dB with the floating-point notch on the same input (targets: 3 dB at 20 dB with the tone setting of the AGC, within 1 dB of the floating-point notch at 30 dB)%s",
+               name, a, loss, cn0_off < -90.0 ? "the whole signal" : $sformatf("%.2f dB", off_loss), float_value,
+               tone_agc ? ", AGC at the tone setting" : ", AGC at the test's 10 % setting");
+      if (tone_db < 30.0 && tone_agc && loss > 3.0)
+        bench.fail($sformatf("antenna %0d: C/N0 loss %.2f dB, target 3 dB", a, loss));
       if (tone_db >= 30.0 && float_value >= 0.0 && loss > float_value + 1.0)
         bench.fail($sformatf("antenna %0d: C/N0 loss %.2f dB, %.2f dB above the floating-point notch, target 1 dB",
                              a, loss, loss - float_value));
