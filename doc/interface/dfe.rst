@@ -423,6 +423,19 @@ While agc_manual is set, the gain register takes gain_manual in every cycle, so 
 The histogram keeps running in manual mode.
 The gain is 0 after reset, and status_o.hist is zero until the first window ends.
 
+Gain control with a strong tone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a tone dominates the input, c3 counts the tone's peaks and changes steeply with the gain.
+With a narrow dead band one gain step can then carry c3 from below the band to above it, and the gain toggles by one step in almost every window.
+The tone is then modulated by 0.5 dB at half the window rate.
+The notch follows only the carrier, so the sidebands of that modulation pass into the bands as interference.
+
+Software should therefore widen the dead band while a section is engaged, so that one step cannot cross it.
+We use AGC_TARGET 180 and AGC_DEADBAND 40 at agc_window 0 (27 % to 43 % of the counts in the top bin), written when the notch interrupt reports the engage.
+This also loads a tone 20 dB above the noise to about 6.4 LSB, where the 4-bit quantization error raises the floor less than at a 10 % target, because the noise then spans a larger part of one LSB.
+Software restores its own setting when the section releases.
+
 Strobe check
 ------------
 
