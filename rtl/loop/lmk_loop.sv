@@ -138,8 +138,7 @@ module lmk_loop
   assign ram_addr = core_req ? core_addr : reg_req_i.slot;
 
   // The state fills eleven macros and the bits past them sit in a small RAM of flops, because a
-  // twelfth macro left the layout's power grid unable to reach six of them. The flops hold only
-  // the 48 rows that slots use.
+  // twelfth macro left the layout's power grid unable to reach six of them.
   lmk_ram_sp #(
       .DEPTH(STATE_DEPTH),
       .WIDTH(RAM_W)
@@ -154,7 +153,7 @@ module lmk_loop
   );
 
   lmk_ram_sp #(
-      .DEPTH(NUM_SLOT),
+      .DEPTH(STATE_DEPTH),
       .WIDTH(EXTRA_W)
   ) u_state_extra (
       .clk_i  (clk_i),

@@ -139,6 +139,18 @@ module lmk_loop_record
   // READ SNAPSHOT
   // The flags are taken in the cycle after the read, which no write of the drain port, the window
   // or a clone can reach before, so they stand as in the cycle of the read.
+  logic read_enable;
+  logic read_valid;
+
+  always_comb begin
+    read_enable = 1'b0;
+    read_valid  = 1'b0;
+    if (read_slot_q < SLOT_W'(NUM_SLOT)) begin
+      read_enable = enable_q[read_slot_q];
+      read_valid  = valid_q[read_slot_q];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q        <= 1'b0;
@@ -150,9 +162,9 @@ module lmk_loop_record
       if (core_req_i && !core_we_i) begin
         read_slot_q <= core_addr_i;
       end
-      if (read_q && (read_slot_q < SLOT_W'(NUM_SLOT))) begin
-        enable_snap_q <= enable_q[read_slot_q];
-        valid_snap_q  <= valid_q[read_slot_q];
+      if (read_q) begin
+        enable_snap_q <= read_enable;
+        valid_snap_q  <= read_valid;
       end
     end
   end
