@@ -71,14 +71,15 @@ module lmk_tbase
 
   assign cycle_time = strobe_i ? {count_q[TIME_W-2:0], 1'b0} : odd_time_q;
 
-  // Event tags start from N - 2, kept beside the counter.
+  // Event tags start from N - 2, which steps beside the counter. It is not formed from count_q,
+  // whose flops already drive the sample count across the die.
   logic [TIME_W-2:0] tag_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_base_q <= '1 - 1'b1;
     end else if (strobe_i) begin
-      tag_base_q <= count_q[TIME_W-2:0] - 1'b1;
+      tag_base_q <= tag_base_q + 1'b1;
     end
   end
 
