@@ -199,8 +199,8 @@ Per-slot state
      - 5
      - actual length n of the last dump, or 0 when the next dump has no pair
    * - V
-     - 3
-     - averaging weight 2^-V of the next pair, 0 to 5
+     - 5
+     - pairs since the averages restarted, 0 to 31
    * - EL
      - 5
      - low five bits of the epoch of the last accepted dump
@@ -537,8 +537,10 @@ The initializing dump and the PRIME dump write NL = 0, and every other accepted 
 The first TRACK dump, whose integration is the first with the first carrier step applied, therefore has no pair, and neither has a dump whose length differs from the previous one (a mode change or a short dump) or the first dump after a clone.
 
 A dump without a pair leaves PC, PD, AP, AV, HS, G and CN0 unchanged and sets V = 0, so the next dump with a pair restarts the averages.
-A dump with a pair updates each of the four averages X (PC, PD, AP, AV) from its value x as X = X + ((x - X) >>> V), computed on at least 59 bits, and then sets V = min(V + 1, 5).
-The first pair after a restart thus replaces the averages, and the weight halves per dump down to the steady 1/32.
+A dump with a pair updates each of the four averages X (PC, PD, AP, AV) from its value x as X = X + ((x - X) >>> w), computed on at least 59 bits, with w = floor(log2(V + 1)) up to 5, and then sets V = min(V + 1, 31).
+The first pair after a restart thus replaces the averages, and the weight follows 1 / (V + 1) in powers of two (1, 1/2, 1/2, 1/4 four times, 1/8 eight times, 1/16 sixteen times) down to the steady 1/32 from the 32nd pair.
+The averages are then close to plain means of the pairs since the restart, so no early pair holds more than its share.
+A weight that halved on every pair would leave the first two pairs about a tenth of the average each 40 pairs later, so a restart would hold a few early pairs, and any transient in them, for tens of dumps.
 It then sets HS = 1 if PC > 2 PD (PC taken as signed) and HS = 0 otherwise, and computes CN0 and the power-lock value below from the new averages.
 
 The initializing dump sets PC = PD = AP = AV = 0, V = 0, HS = 0, CN0 = 0, PH = 2^17, G = -1, PM = mP and clears the lock flags and the timer.

@@ -266,10 +266,18 @@ class lmk_model_loop;
     state[s].nl = 0;
   endfunction
 
+  // Weight 2^-w of a pair from the count V of pairs before it, w = floor(log2(V + 1)) up to 5
+  static function int unsigned averaging_shift(int unsigned v);
+    int unsigned w = 0;
+    while (w < 5 && v + 1 >= (2 << w)) w++;
+    return w;
+  endfunction
+
   // A dump with a pair: the four averages, HS, C/N0 and the power-lock value from the new averages
   function void update_pair(int s, lmk_loop_profile_t prof, int unsigned n, longint x_c, longint x_d,
                             longint x_a, longint x_v);
     int unsigned v_before = state[s].v;
+    int unsigned weight = averaging_shift(v_before);
     longint sa;
     longint l_a;
     longint l_c;
@@ -280,11 +288,11 @@ class lmk_model_loop;
     bit valid_a;
     bit valid_c;
     bit amplitude;
-    state[s].pc = state[s].pc + ((x_c - state[s].pc) >>> v_before);
-    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> v_before);
-    state[s].ap = state[s].ap + ((x_a - state[s].ap) >>> v_before);
-    state[s].av = state[s].av + ((x_v - state[s].av) >>> v_before);
-    state[s].v = (v_before < 5) ? v_before + 1 : 5;
+    state[s].pc = state[s].pc + ((x_c - state[s].pc) >>> weight);
+    state[s].pd = state[s].pd + ((x_d - state[s].pd) >>> weight);
+    state[s].ap = state[s].ap + ((x_a - state[s].ap) >>> weight);
+    state[s].av = state[s].av + ((x_v - state[s].av) >>> weight);
+    state[s].v = (v_before < 31) ? v_before + 1 : 31;
     state[s].hs = state[s].pc > 2 * state[s].pd;
 
     // C/N0, the amplitude estimator from C/N0 T of 4 on

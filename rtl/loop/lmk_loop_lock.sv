@@ -77,6 +77,7 @@ module lmk_loop_lock
   localparam int unsigned LOG_OCTAVE = 256;
   localparam int unsigned AMP_SELECT = 512;  // C/N0 T of 4 on the amplitude estimator
   localparam int unsigned POWER_COUNT = 2;  // pairs before the power-lock value moves
+  localparam int unsigned AVG_LIMIT = 31;  // pair count at which the weight reaches 2^-AVG_SHIFT
   localparam logic signed [POWER_AVG_W-1:0] POWER_LOW = -13'sd2048;
   localparam logic signed [POWER_AVG_W-1:0] POWER_HIGH = 13'sd1024;
   localparam logic signed [POWER_AVG_W-1:0] POWER_START = -13'sd1;  // just short of power lock
@@ -100,12 +101,23 @@ module lmk_loop_lock
     return (LOG_W'(lead) << 8) | LOG_W'(8'((value << (6'(POWER_W - 1) - lead)) >> (POWER_W - 9)));
   endfunction
 
+  // Weight shift of the next pair from the pair count V, floor(log2(V + 1)) up to AVG_SHIFT
+  function automatic logic [2:0] weight_shift(input logic [AVG_COUNT_W-1:0] count);
+    if (count >= AVG_COUNT_W'(AVG_LIMIT)) return 3'(AVG_SHIFT);
+    if (count >= AVG_COUNT_W'(15)) return 3'd4;
+    if (count >= AVG_COUNT_W'(7)) return 3'd3;
+    if (count >= AVG_COUNT_W'(3)) return 3'd2;
+    if (count >= AVG_COUNT_W'(1)) return 3'd1;
+    return 3'd0;
+  endfunction
+
   // PAIR
   // A dump has a pair when the slot is in TRACK and the length equals NL, which the PRIME dump
   // and the initializing dump leave at zero.
-  logic pair;
-  logic pair_q;
-  logic power_move_q;
+  logic       pair;
+  logic       pair_q;
+  logic       power_move_q;
+  logic [2:0] weight_q;
 
   assign pair = !seed_i && (len_last_i != '0) && (int_len_i == len_last_i);
 
@@ -113,6 +125,7 @@ module lmk_loop_lock
     if (active_i && at_cycle(cycle_i, 4)) begin
       pair_q       <= pair;
       power_move_q <= pair && (avg_count_i >= AVG_COUNT_W'(POWER_COUNT));
+      weight_q     <= weight_shift(avg_count_i);
     end
   end
 
@@ -148,7 +161,7 @@ module lmk_loop_lock
         if (at_cycle(cycle_i, LANE_START + 1))
           diff_q[lane] <= {diff_high[lane], diff_low_q[lane][LOW_W-1:0]};
         if (at_cycle(cycle_i, LANE_START + 2)) begin
-          step_q[lane] <= POWER_W'($signed(diff_q[lane]) >>> avg_count_i);
+          step_q[lane] <= POWER_W'($signed(diff_q[lane]) >>> weight_q);
         end
         if (at_cycle(cycle_i, LANE_START + 3)) sum_low_q[lane] <= sum_low[lane];
         if (at_cycle(cycle_i, LANE_START + 4)) begin
@@ -271,10 +284,10 @@ module lmk_loop_lock
     if (active_i && at_cycle(cycle_i, 17)) begin
       if (!pair_q) begin
         avg_count_q <= '0;
-      end else if (avg_count_i < AVG_COUNT_W'(AVG_SHIFT)) begin
+      end else if (avg_count_i < AVG_COUNT_W'(AVG_LIMIT)) begin
         avg_count_q <= avg_count_i + 1'b1;
       end else begin
-        avg_count_q <= AVG_COUNT_W'(AVG_SHIFT);
+        avg_count_q <= AVG_COUNT_W'(AVG_LIMIT);
       end
     end
   end
@@ -537,6 +550,10 @@ module lmk_loop_lock
   assign pulled_o = pulled_q;
 
   // ASSERTIONS
+  if ((1 << AVG_COUNT_W) <= AVG_LIMIT) begin : g_count_width
+    $error("AVG_COUNT_W cannot hold the pair count up to %0d", AVG_LIMIT);
+  end
+
   // The averages keep their sign bits clear (PC may be negative), and the angle stays within a
   // quarter cycle and a little more, so its magnitude fits the phase-lock value.
   `LMK_ASSERT(AmplitudeAveragesFit, active_i && at_cycle(cycle_i, 39
