@@ -233,6 +233,139 @@ def check_amplitude_estimate(rng):
                f"fixed point against floating point {error:+.3f} dB over {count // 2} pairs, bound 0.1 dB")
 
 
+
+# C/N0 ESTIMATOR ON PHASE-TRUE PROMPTS
+LT = [2551, 2295, 2145, 2039, 1957, 1889, 1833, 1783, 1740, 1701, 1666, 1633, 1604, 1577, 1551, 1527, 1505, 1484,
+      1464, 1445]
+CN0_ERROR_DB = 2.0      # the loop section's bound on the mean reading
+NOISE_1MS = 815.0       # prompt noise per component in 1 ms, from the smallest prompt at 35 dB-Hz
+
+
+def log_domain(x):
+    p = bit_length(x) - 1
+    below = np.where(p >= 8, x >> np.maximum(p - 8, 0), x << np.maximum(8 - p, 0))
+    return 256 * p + (below & 255)
+
+
+def symbols(rng, glonass, n_ms, runs, dumps):
+    """Sign of the signal per dump: data bits of 20 ms, and for GLONASS below 20 ms the meander of
+    10 ms as well (the 20 ms integration wipes it). Every integration lies within one symbol."""
+    bits = np.where(rng.random((runs, dumps * n_ms // 20 + 2)) < 0.5, -1, 1)
+    start = np.arange(dumps) * n_ms
+    sign = bits[:, start // 20]
+    if glonass and n_ms < 20:
+        sign = sign * np.where((start // 10) % 2 == 0, 1, -1)
+    return sign
+
+
+def averaging_shift(v, halving):
+    """Weight shift of a pair after v pairs: the loop section's floor(log2(v + 1)) up to 5, or the
+    earlier rule that halved the weight on every pair."""
+    return min(v, 5) if halving else min(int(v + 1).bit_length() - 1, 5)
+
+
+def cn0_readings(rng, glonass, cn0, n_ms, dumps, runs, halving=False):
+    """The pair rules, C/N0 and its selection of the loop section on prompts that carry the signal at
+    the true phase, with white noise, from a restart. Returns the reading after every pair."""
+    q = 10 ** (cn0 / 10) * n_ms / 1000
+    sigma = NOISE_1MS * math.sqrt(n_ms)
+    amp = sigma * math.sqrt(2 * q)
+    phase = rng.uniform(-np.pi, np.pi, (runs, 1))
+    sign = symbols(rng, glonass, n_ms, runs, dumps)
+    pi = np.round(amp * sign * np.cos(phase) + sigma * rng.standard_normal((runs, dumps))).astype(np.int64)
+    pq = np.round(amp * sign * np.sin(phase) + sigma * rng.standard_normal((runs, dumps))).astype(np.int64)
+    (ni, nq), sh = normalize([pi, pq])
+    _, x = vectoring(ni << 2, nq << 2)
+    mag = x >> 3
+    pc = np.zeros(runs, dtype=np.int64)
+    pd = np.zeros(runs, dtype=np.int64)
+    ap = np.zeros(runs, dtype=np.int64)
+    av = np.zeros(runs, dtype=np.int64)
+    v = 0
+    hs = np.zeros(runs, dtype=bool)
+    readings = []
+    for k in range(1, dumps):
+        a, b = k, k - 1
+        dot = ni[:, b] * ni[:, a] + nq[:, b] * nq[:, a]
+        s = np.where((n_ms >= 5) | hs, np.where(dot < 0, -1, 1), 1)
+        x_c = (s * dot) << (sh[:, a] + sh[:, b])
+        di = (ni[:, a] << sh[:, a]) - s * (ni[:, b] << sh[:, b])
+        dq = (nq[:, a] << sh[:, a]) - s * (nq[:, b] << sh[:, b])
+        x_d = (di * di + dq * dq) >> 1
+        x_a = (mag[:, a] * mag[:, b]) << (sh[:, a] + sh[:, b])
+        da = (mag[:, a] << sh[:, a]) - (mag[:, b] << sh[:, b])
+        x_v = (da * da) >> 1
+        w = averaging_shift(v, halving)
+        pc = pc + ((x_c - pc) >> w)
+        pd = pd + ((x_d - pd) >> w)
+        ap = ap + ((x_a - ap) >> w)
+        av = av + ((x_v - av) >> w)
+        v = min(v + 1, 31)
+        hs = pc > 2 * pd
+        sa = ap - av - (av >> 1)
+        valid_a = (sa > 0) & (av > 0)
+        valid_c = (pc > 0) & (pd > 0)
+        l_a = log_domain(np.maximum(sa, 1)) - log_domain(np.maximum(av, 1)) - 256
+        l_c = log_domain(np.maximum(pc, 1)) - log_domain(np.maximum(pd, 1))
+        amplitude = valid_a & (l_a >= 512)
+        level = (3083 * (np.where(amplitude, l_a, l_c) + LT[n_ms - 1])) >> 10
+        level = np.where(amplitude | valid_c, np.clip(level, 0, 65535), 0)
+        readings.append(level / 256.0)
+    return np.array(readings).T
+
+
+def cn0_open_loop(rng, glonass, cn0, n_ms, dumps, first, runs):
+    """Mean reading from pair `first` on."""
+    return float(np.mean(cn0_readings(rng, glonass, cn0, n_ms, dumps, runs)[:, first - 1:]))
+
+
+def check_cn0_restart(rng):
+    """Single readings after a restart, as a length change to 5 ms at 45 dB-Hz gives them: the reading
+    40 pairs on and the first run of three readings within 2 dB, as the top-level test takes it."""
+    runs, pairs, cn0 = 1000, 45, 45.0
+    for halving in (False, True):
+        readings = cn0_readings(rng, False, cn0, 5, pairs + 1, runs, halving)
+        error = readings - cn0
+        at_40 = error[:, 39]
+        inside = np.abs(error) <= CN0_ERROR_DB
+        settled = np.zeros(runs, dtype=bool)
+        for r in range(runs):
+            row = 0
+            for k in range(40):
+                row = row + 1 if inside[r, k] else 0
+                if row == 3:
+                    settled[r] = True
+                    break
+        rule = "halving weight (earlier rule)" if halving else "weight 1/(V + 1) in powers of two"
+        figure(f"C/N0 reading 40 pairs after a restart, GPS 5 ms at 45 dB-Hz on phase-true prompts, {rule}: mean "
+               f"{cn0 + np.mean(at_40):.2f} dB-Hz, rms spread {np.std(at_40):.2f} dB, {100 * np.mean(np.abs(at_40) > 2):.1f} % "
+               f"of single readings outside 2 dB, three readings in a row within 2 dB by pair 40 in "
+               f"{100 * np.mean(settled):.1f} % of {runs} runs")
+        if not halving:
+            record("C/N0 reading 40 pairs after a restart", abs(np.mean(at_40)) <= CN0_ERROR_DB,
+                   f"mean error {np.mean(at_40):+.2f} dB, bound {CN0_ERROR_DB} dB")
+
+
+def check_cn0_open_loop(rng):
+    """The estimator alone, without the loop's phase noise or slips, from 25 to 50 dB-Hz at every
+    length, averaged as the closed-loop C/N0 campaign averages."""
+    runs = 40
+    for glonass in (False, True):
+        name = "GLONASS" if glonass else "GPS"
+        for n_ms in (1, 5, 10, 20):
+            window = 60 if n_ms >= 10 else 600 // n_ms
+            row = []
+            worst = 0.0
+            for cn0 in range(25, 55, 5):
+                mean = cn0_open_loop(rng, glonass, cn0, n_ms, 41 + window, 41, runs)
+                row.append(f"{cn0}:{mean:.1f}")
+                worst = max(worst, abs(mean - cn0))
+            figure(f"C/N0 estimator on phase-true prompts {name} {n_ms} ms, open loop (truth:mean reading in dB-Hz, "
+                   f"{runs} runs from a restart, from the 41st pair over {window} pairs): {' '.join(row)}; largest error "
+                   f"{worst:.1f} dB, stated 2 dB in the closed loop")
+            record(f"C/N0 estimator {name} {n_ms} ms on phase-true prompts", worst <= CN0_ERROR_DB,
+                   f"largest error of the mean reading {worst:.2f} dB from 25 to 50 dB-Hz, bound {CN0_ERROR_DB} dB")
+
 # FILTERS
 def sat(x, bits):
     low, high = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
@@ -414,6 +547,8 @@ def main():
     check_cn0_lanes(rng)
     check_amplitude_lanes(rng)
     check_amplitude_estimate(rng)
+    check_cn0_open_loop(rng)
+    check_cn0_restart(rng)
     check_filters()
     check_code_loop()
     check_carrier_step()

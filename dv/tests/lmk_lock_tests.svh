@@ -43,6 +43,7 @@ class lmk_lock_tests;
     int unsigned run_ms = (length == 20) ? 1100 : 400;
     lmk_ctx_pkg::ctx_mode_t mode;
     bit accepted;
+    bit prompts = $test$plusargs("LOCK_PROMPTS");
 
     sats[0] = bench.add_gps(6, 400.0, 1300.0);
     sats[1] = bench.add_gps(17, 700.0, -900.0);
@@ -96,10 +97,16 @@ class lmk_lock_tests;
         lmk_loop_trace_t entry;
         real reading;
         int after;
-        if (done[k] || bench.model.expect_slot[slots[k]].size() == seen[k]) continue;
+        if (bench.model.expect_slot[slots[k]].size() == seen[k] || (done[k] && !prompts)) continue;
         seen[k] = bench.model.expect_slot[slots[k]].size();
         bench.check_loop_words(slots[k], $sformatf("%s dump %0d", cases[k], seen[k]));
         if (!bench.loop_trace(slots[k], entry)) continue;
+        // The prompt of the dump as the model's state keeps it, for an estimate offline
+        if (prompts)
+          $display("%s: prompt slot %0d epoch %0d length %0d stage %0d i %0d q %0d shift %0d", name, slots[k],
+                   entry.epoch, entry.length, entry.stage, bench.model.loop.state[slots[k]].pp_i,
+                   bench.model.loop.state[slots[k]].pp_q, bench.model.loop.state[slots[k]].ps);
+        if (done[k]) continue;
         if (entry.length != length || entry.stage != LOOP_TRACK) continue;
         long_dumps[k]++;
         if (lock_dump[k] < 0 && entry.phase_lock) lock_dump[k] = long_dumps[k];

@@ -1069,7 +1069,8 @@ module tb_loop;
   // test's error. Each case runs twelve times and the mean of the readings 40 to 44 dumps after phase
   // lock is taken, which the words give and the model must match.
   task automatic restart_run(inout dump_args_t a, input int level, input int before_step,
-                             input string where, output real reading, output int lock_after);
+                             input string where, output real reading, output int lock_after,
+                             output int settle);
     localparam int LATEST = 60;  // dumps in which phase lock must come
     logic [31:0] words[8];
     real amplitude;
@@ -1077,10 +1078,13 @@ module tb_loop;
     real start_phase;
     real sum;
     int count;
+    int in_a_row;
     amplitude = 20000.0 * real'(a.int_len);
     sigma = sigma_for(a.int_len, real'(level));
     start_phase = 2.0 * PI * real'($urandom_range(999)) / 1000.0;
     lock_after = -1;
+    settle = -1;
+    in_a_row = 0;
     sum = 0.0;
     count = 0;
     for (int n = 0; count < 5 && (lock_after >= 0 || n < LATEST); n++) begin
@@ -1092,6 +1096,13 @@ module tb_loop;
       a.first = 1'b0;
       a.epoch += a.int_len;
       if (lock_after < 0 && words[0][0]) lock_after = n;
+      // First run of three single readings within 2 dB, as the top-level test takes it
+      if (lock_after >= 0 && settle < 0) begin
+        real error;
+        error = real'(words[1]) / 256.0 - real'(level);
+        in_a_row = (error <= 2.0 && error >= -2.0) ? in_a_row + 1 : 0;
+        if (in_a_row == 3) settle = n - lock_after;
+      end
       if (lock_after >= 0 && n >= lock_after + 40) begin
         sum += real'(words[1]) / 256.0;
         count++;
@@ -1113,15 +1124,18 @@ module tb_loop;
         for (int ci = 0; ci < 2; ci++) begin
           real mean;
           int latest_lock;
+          int late;
           string name;
           mean = 0.0;
           latest_lock = 0;
+          late = 0;
           name = (kind == 0) ? "first step" : (kind == 1) ? "length change" : "clone";
           for (int run = 0; run < RUNS; run++) begin
             dump_args_t a;
             logic [31:0] words[8];
             real reading;
             int lock_after;
+            int settle;
             string where;
             int len;
             len = lengths[li];
@@ -1162,12 +1176,13 @@ module tb_loop;
             end
             a.int_len = len;
             a.next_len = len;
-            restart_run(a, levels[ci], (kind == 1) ? 0 : 2, where, reading, lock_after);
+            restart_run(a, levels[ci], (kind == 1) ? 0 : 2, where, reading, lock_after, settle);
             mean += reading / real'(RUNS);
+            if (settle < 0 || settle > 40) late++;
             if (lock_after > latest_lock) latest_lock = lock_after;
           end
-          $display("C/N0 after a %s, %0d ms, %0d dB-Hz: mean reading %0.2f 40 dumps after phase lock, phase lock by dump %0d",
-                   name, lengths[li], levels[ci], mean, latest_lock);
+          $display("C/N0 after a %s, %0d ms, %0d dB-Hz: mean reading %0.2f 40 dumps after phase lock, phase lock by dump %0d, %0d of %0d runs without three single readings in a row within 2 dB by then",
+                   name, lengths[li], levels[ci], mean, latest_lock, late, RUNS);
           if ((mean - real'(levels[ci]) > 2.0) || (real'(levels[ci]) - mean > 2.0)) begin
             fail($sformatf("C/N0 after a %s, %0d ms, %0d dB-Hz: reads %0.2f 40 dumps after phase lock", name,
                            lengths[li], levels[ci], mean));

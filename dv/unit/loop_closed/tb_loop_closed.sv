@@ -256,6 +256,7 @@ module tb_loop_closed;
     int          fdma;          // GLONASS channel, below -8 for random
     int unsigned loss_ms;       // the signal goes at this time, 0 for never
     bit          probe;         // read C/N0 on every dump for the reading after phase lock
+    bit          settle;        // with probe, also find three readings in a row within 2 dB
   } run_cfg_t;
 
   typedef struct {
@@ -284,6 +285,7 @@ module tb_loop_closed;
     real         power_clear;
     real         lost_after;    // first read with the lost flag after the loss, s, or -1
     real         cn0_probe;     // reading PROBE_DUMPS dumps after the first phase lock at the final length, or -1
+    int          cn0_settle;    // dumps after that phase lock to the third reading in a row within 2 dB, or -1
   } run_result_t;
 
   function automatic real arm_sign(int sign);
@@ -329,6 +331,7 @@ module tb_loop_closed;
     int unsigned     cn0_n = 0;
     real             loss_time = -1.0;
     int unsigned     probe_count = 0;
+    int unsigned     probe_row = 0;
 
     void'($urandom(seed));
     reset_unit();
@@ -360,6 +363,7 @@ module tb_loop_closed;
     res.power_clear = -1.0;
     res.lost_after = -1.0;
     res.cn0_probe = -1.0;
+    res.cn0_settle = -1;
 
     blocks = longint'(rc.total_ms * 1.0e-3 * sig.rate / BLOCK_LEN);
     window_latches = 20;
@@ -421,6 +425,14 @@ module tb_loop_closed;
         if (rc.probe && res.cn0_probe < 0 && dumps[dumps.size() - 1].int_len == LEN_W'(rc.int_len)
             && (rc.pull_ms == 0 || switched)) begin
           if (probe_count > 0 || word[0]) probe_count += dumps.size();
+          if (rc.settle && probe_count > 0 && res.cn0_settle < 0) begin
+            logic [31:0] level;
+            real error;
+            read_word(slot, 1, level);
+            error = level[15:0] / 256.0 - rc.cn0;
+            probe_row = (error <= CN0_ERROR_DB && error >= -CN0_ERROR_DB) ? probe_row + 1 : 0;
+            if (probe_row == 3) res.cn0_settle = int'(probe_count) - 1;
+          end
           if (probe_count >= PROBE_DUMPS) begin
             logic [31:0] level;
             read_word(slot, 1, level);
@@ -655,6 +667,7 @@ module tb_loop_closed;
     rc.int_len = 5;
     rc.loss_ms = 0;
     rc.probe = 0;
+    rc.settle = 0;
     return rc;
   endfunction
 
@@ -1069,6 +1082,54 @@ module tb_loop_closed;
             fail($sformatf("%s %0d ms reading %0d dumps after phase lock off the truth by %.1f dB", system_name(band_e'(sys)),
                            lengths[li], PROBE_DUMPS, worst));
         end
+      end
+    end
+
+    // READING AFTER A LENGTH CHANGE
+    // The C/N0-at-lock case of the top level on the bench: at 45 dB-Hz the slot tracks at 1 ms on
+    // the pull-in profile and moves on the first bit edge 40 ms after the arm to 5 ms on the dynamic
+    // profile. The single reading PROBE_DUMPS dumps after phase lock at 5 ms and the first run of
+    // three readings within 2 dB are taken per run, as the top-level test takes them.
+    if (want_long("change")) begin
+      for (int sys = 0; sys < 2; sys++) if (system_only < 0 || sys == system_only) begin
+        real sum;
+        real single;
+        int unsigned late;
+        int unsigned outside;
+        int slowest;
+        sum = 0.0;
+        single = 0.0;
+        late = 0;
+        outside = 0;
+        slowest = 0;
+        seeds = seeds_given > 0 ? seeds_given : 20;
+        for (int n = 0; n < seeds; n++) begin
+          real error;
+          rc = base_cfg(band_e'(sys));
+          rc.cn0 = 45.0;
+          rc.pull_ms = 36;
+          rc.int_len = 5;
+          rc.probe = 1;
+          rc.settle = 1;
+          rc.total_ms = rc.pull_ms + 40 + (PROBE_DUMPS + 20) * rc.int_len;
+          rc.window_ms = rc.total_ms - 50;
+          rc.freq_error = 0.0;
+          rc.phase_error = 0.02;
+          run_track(rc, seed0 * 1000 + 980 + n, res);
+          if (res.cn0_probe < 0) fail($sformatf("%s length change run %0d: no reading %0d dumps after phase lock",
+                                                system_name(band_e'(sys)), n, PROBE_DUMPS));
+          error = res.cn0_probe - rc.cn0;
+          sum += res.cn0_probe;
+          if (error > single || -error > single) single = error < 0 ? -error : error;
+          if (error > CN0_ERROR_DB || error < -CN0_ERROR_DB) outside++;
+          if (res.cn0_settle < 0 || res.cn0_settle > PROBE_DUMPS) late++;
+          else if (res.cn0_settle > slowest) slowest = res.cn0_settle;
+        end
+        $display("FIGURE C/N0 after the length change from 1 ms to 5 ms at 45 dB-Hz %s: mean reading %.1f dB-Hz %0d dumps after phase lock over %0d runs, single readings within %.1f dB, %0d outside 2 dB; three readings in a row within 2 dB by %0d dumps after phase lock in %0d runs, not by %0d dumps in %0d runs",
+                 system_name(band_e'(sys)), sum / seeds, PROBE_DUMPS, seeds, single, outside, slowest,
+                 seeds - late, PROBE_DUMPS, late);
+        if (sum / seeds - 45.0 > CN0_ERROR_DB || 45.0 - sum / seeds > CN0_ERROR_DB)
+          fail($sformatf("%s mean reading after the length change %.1f dB-Hz", system_name(band_e'(sys)), sum / seeds));
       end
     end
 
