@@ -17,9 +17,9 @@ module lmk_aid
     input logic         [NUM_SLOT-1:0] slot_rate_hw_i,
 
     // Loops
-    input  logic                                init_done_i,
-    output aid_wr_t                             wr_o,
-    input  logic                                wr_ready_i,
+    input  logic                                  init_done_i,
+    output aid_wr_t                               wr_o,
+    input  logic                                  wr_ready_i,
     output logic    [NUM_SLOT-1:0][AID_GEN_W-1:0] gen_o,
 
     // Registers and errors
@@ -34,20 +34,20 @@ module lmk_aid
   localparam int unsigned PENDING_W = 7;
 
   typedef enum logic [1:0] {
-    BEAT_FIRST = 2'd0,
+    BEAT_FIRST  = 2'd0,
     BEAT_SECOND = 2'd1,
-    BEAT_EXTRA = 2'd2  // past the second beat without TLAST
+    BEAT_EXTRA  = 2'd2   // past the second beat without TLAST
   } beat_e;
 
   typedef enum logic [1:0] {
     REASON_RANGE = 2'd0,
-    REASON_IDLE = 2'd1,
-    REASON_SOFT = 2'd2,
-    REASON_GEN = 2'd3
+    REASON_IDLE  = 2'd1,
+    REASON_SOFT  = 2'd2,
+    REASON_GEN   = 2'd3
   } reason_e;
 
   function automatic logic [COUNT_W-1:0] bump(input logic [COUNT_W-1:0] count, input logic step,
-                                             input logic clear);
+                                              input logic clear);
     logic [COUNT_W-1:0] base;
     base = clear ? '0 : count;
     return (step && (base != '1)) ? base + 1'b1 : base;
@@ -103,9 +103,10 @@ module lmk_aid
   assign unused_beat = ^s_axis_aid_tdata_i[7:6];
 
   // FIFO
-  logic     head_valid;
-  aid_msg_t head;
-  logic     check;
+  logic                       head_valid;
+  aid_msg_t                   head;
+  logic                       check;
+  logic     [AID_LEVEL_W-1:0] held;  // messages in the FIFO unit, for the level check
 
   lmk_aid_fifo u_fifo (
       .clk_i       (clk_i),
@@ -114,7 +115,8 @@ module lmk_aid
       .data_i      (push_msg),
       .head_valid_o(head_valid),
       .head_o      (head),
-      .pop_i       (check)
+      .pop_i       (check),
+      .count_o     (held)
   );
 
   // AIDING GENERATIONS
@@ -194,12 +196,12 @@ module lmk_aid
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verdict_pass_q <= 1'b0;
-      verdict_drop_q <= 1'b0;
+      verdict_pass_q   <= 1'b0;
+      verdict_drop_q   <= 1'b0;
       verdict_reason_q <= REASON_RANGE;
     end else if (check) begin
-      verdict_pass_q <= !drop;
-      verdict_drop_q <= drop;
+      verdict_pass_q   <= !drop;
+      verdict_drop_q   <= drop;
       verdict_reason_q <= reason;
     end else begin
       if (taken) begin
@@ -216,7 +218,7 @@ module lmk_aid
   end
 
   assign wr_o.valid = verdict_pass_q;
-  assign wr_o.msg = verdict_msg_q;
+  assign wr_o.msg   = verdict_msg_q;
 
   // LEVEL AND READY
   // The level counts a message from the edge that takes its second beat to the edge on which it
@@ -242,7 +244,7 @@ module lmk_aid
   assign s_axis_aid_tready_o = tready_q;
 
   // COUNTERS
-  logic [        31:0] taken_q;
+  logic [       31:0] taken_q;
   logic [COUNT_W-1:0] range_q;
   logic [COUNT_W-1:0] idle_q;
   logic [COUNT_W-1:0] soft_q;
@@ -266,8 +268,9 @@ module lmk_aid
       range_q <= bump(range_q, head_drop && (verdict_reason_q == REASON_RANGE), clear_i.drop_a);
       idle_q <= bump(idle_q, head_drop && (verdict_reason_q == REASON_IDLE), clear_i.drop_a);
       soft_q <= bump(soft_q, head_drop && (verdict_reason_q == REASON_SOFT), clear_i.drop_b);
-      generation_q <= bump(generation_q, head_drop && (verdict_reason_q == REASON_GEN),
-                           clear_i.drop_b);
+      generation_q <= bump(
+          generation_q, head_drop && (verdict_reason_q == REASON_GEN), clear_i.drop_b
+      );
       frame_q <= bump(frame_q, frame_drop, clear_i.drop_c);
     end
   end
@@ -309,19 +312,19 @@ module lmk_aid
   `LMK_ASSERT(a_leave_counted, leave |-> (level_q != '0), clk_i, rst_ni)
   `LMK_ASSERT(a_ready_not_full, tready_q |-> (level_q < AID_LEVEL_W'(AID_DEPTH)), clk_i, rst_ni)
   `LMK_ASSERT(a_ready_after_init, tready_q |-> init_seen_q, clk_i, rst_ni)
-  `LMK_ASSERT(a_head_counted,
-              (AID_LEVEL_W'(head_valid) + AID_LEVEL_W'(verdict_valid)) <= level_q, clk_i, rst_ni)
+  `LMK_ASSERT(a_level_parts, level_q == held + AID_LEVEL_W'(verdict_valid), clk_i, rst_ni)
   `LMK_ASSERT(a_pending_bound, pending_q < PENDING_W'(AID_DEPTH + 4), clk_i, rst_ni)
   `LMK_ASSERT(a_drop_after_check, head_drop |-> $past(check), clk_i, rst_ni)
   `LMK_ASSERT(a_one_verdict, !(verdict_pass_q && verdict_drop_q), clk_i, rst_ni)
   `LMK_ASSERT_HANDSHAKE(a_wr_hold, wr_o.valid, wr_ready_i, wr_o.msg, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_wr_valid_known, wr_o.valid, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_tready_known, s_axis_aid_tready_o, clk_i, rst_ni)
-  `LMK_ASSERT_KNOWN(a_beat_known, s_axis_aid_tvalid_i ? {s_axis_aid_tlast_i, s_axis_aid_tdata_i}
-                    : '0, clk_i, rst_ni)
-  `LMK_ASSERT(a_stream_hold, (s_axis_aid_tvalid_i && !s_axis_aid_tready_o) |=>
-              (s_axis_aid_tvalid_i && $stable({s_axis_aid_tlast_i, s_axis_aid_tdata_i})), clk_i,
-              rst_ni)
+  `LMK_ASSERT_KNOWN(a_beat_known,
+                    s_axis_aid_tvalid_i ? {s_axis_aid_tlast_i, s_axis_aid_tdata_i} : '0, clk_i,
+                    rst_ni)
+  `LMK_ASSERT(a_stream_hold,
+              (s_axis_aid_tvalid_i && !s_axis_aid_tready_o) |=> (s_axis_aid_tvalid_i && $stable
+              ({s_axis_aid_tlast_i, s_axis_aid_tdata_i})), clk_i, rst_ni)
   `LMK_COVER(c_full, level_q == AID_LEVEL_W'(AID_DEPTH), clk_i, rst_ni)
   `LMK_COVER(c_both_drops, frame_drop && head_drop, clk_i, rst_ni)
   `LMK_COVER(c_wait_for_loops, wr_o.valid && !wr_ready_i, clk_i, rst_ni)

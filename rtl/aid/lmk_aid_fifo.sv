@@ -2,17 +2,18 @@
 module lmk_aid_fifo
   import lmk_pkg::*;
 #(
-    parameter int unsigned DEPTH = AID_DEPTH,
+    parameter  int unsigned DEPTH = AID_DEPTH,
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     push_i,
-    input  aid_msg_t data_i,
-    output logic     head_valid_o,
-    output aid_msg_t head_o,
-    input  logic     pop_i           // the head is taken
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 push_i,
+    input  aid_msg_t             data_i,
+    output logic                 head_valid_o,
+    output aid_msg_t             head_o,
+    input  logic                 pop_i,         // the head is taken
+    output logic     [CNT_W-1:0] count_o        // messages held, the head included
 );
 
   `include "lmk_assert.svh"
@@ -46,7 +47,7 @@ module lmk_aid_fifo
         rd_q <= (rd_q == PTR_W'(DEPTH - 1)) ? '0 : rd_q + 1'b1;
       end
       stored_q <= stored_q + CNT_W'(push_i) - CNT_W'(fetch);
-      fetch_q <= fetch;
+      fetch_q  <= fetch;
       if (fetch_q) begin
         head_valid_q <= 1'b1;
       end else if (pop_i) begin
@@ -77,6 +78,7 @@ module lmk_aid_fifo
 
   assign head_valid_o = head_valid_q;
   assign head_o = head_q;
+  assign count_o = stored_q + CNT_W'(fetch_q) + CNT_W'(head_valid_q);
 
   // ASSERTIONS
   `LMK_ASSERT(a_no_overflow, !(push_i && (stored_q == CNT_W'(DEPTH))), clk_i, rst_ni)
