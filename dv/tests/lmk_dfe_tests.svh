@@ -590,8 +590,10 @@ class lmk_dfe_tests;
     int unsigned gain_reads = 0;
     bit [31:0] gain_value[2];
     bit [31:0] gain_last[2];
+    string agc_note = ", AGC at the test's 10 % setting";
 
     env.max_cycles = 64'(int'(run_ms) + 2) * 80_000;
+    if (tone_agc) agc_note = ", AGC at the tone setting";
     bench.add_sats(10, 45.0);
     env.gen.shared_noise = 1'b1;
     env.gen.lsb_at_zero = 0.12;
@@ -656,7 +658,7 @@ class lmk_dfe_tests;
       $display("FIGURE %s antenna %0d: gain word changed in %0d of %0d reads one AGC window apart over the C/N0 span, last %0d (%s)",
                name, tone_ant[t], gain_changes[t], gain_reads, gain_last[t][5:0],
                tone_agc ? $sformatf("AGC_TARGET %0d, AGC_DEADBAND %0d from the engage", TONE_AGC_TARGET, TONE_AGC_DEADBAND)
-                        : "AGC at the test's 10 % setting");
+                        : $sformatf("AGC at the test's 10 %% setting"));
 
     for (int t = 0; t < 2; t++) begin
       int a = tone_ant[t];
@@ -713,7 +715,7 @@ class lmk_dfe_tests;
                cn0_off < -90.0 ? "no correlation peak" : $sformatf("%.2f", cn0_off));
       $display("FIGURE %s antenna %0d: C/N0 loss %.2f dB with the notch, %s with the notch off, %.2f dB with the floating-point notch on the same input (targets: 3 dB at 20 dB with the tone setting of the AGC, within 1 dB of the floating-point notch at 30 dB)%s",
                name, a, loss, cn0_off < -90.0 ? "the whole signal" : $sformatf("%.2f dB", off_loss), float_value,
-               tone_agc ? ", AGC at the tone setting" : ", AGC at the test's 10 % setting");
+               agc_note);
       if (tone_db < 30.0 && tone_agc && loss > 3.0)
         bench.fail($sformatf("antenna %0d: C/N0 loss %.2f dB, target 3 dB", a, loss));
       if (tone_db >= 30.0 && float_value >= 0.0 && loss > float_value + 1.0)
