@@ -71,15 +71,27 @@ module lmk_tbase
 
   assign cycle_time = strobe_i ? {count_q[TIME_W-2:0], 1'b0} : odd_time_q;
 
-  // Event tags start from N - 2, which steps beside the counter. It is not formed from count_q,
-  // whose flops already drive the sample count across the die.
-  logic [TIME_W-2:0] tag_base_q;
+  // Event tags start from N - 2, which steps beside the counter in the same two halves. It is not
+  // formed from count_q, whose flops already drive the sample count across the die.
+  localparam int unsigned BASE_W = TIME_W - 1;
+  localparam int unsigned BASE_LOW_W = BASE_W / 2;
+  localparam int unsigned BASE_HIGH_W = BASE_W - BASE_LOW_W;
+
+  logic [     BASE_W-1:0] tag_base_q;
+  logic [BASE_HIGH_W-1:0] tag_upper_inc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_base_q <= '1 - 1'b1;
-    end else if (strobe_i) begin
-      tag_base_q <= tag_base_q + 1'b1;
+      tag_upper_inc_q <= '0;
+    end else begin
+      tag_upper_inc_q <= tag_base_q[BASE_W-1:BASE_LOW_W] + 1'b1;
+      if (strobe_i) begin
+        tag_base_q[BASE_LOW_W-1:0] <= tag_base_q[BASE_LOW_W-1:0] + 1'b1;
+        if (tag_base_q[BASE_LOW_W-1:0] == '1) begin
+          tag_base_q[BASE_W-1:BASE_LOW_W] <= tag_upper_inc_q;
+        end
+      end
     end
   end
 
