@@ -24,6 +24,15 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 25 25
 export MACRO_PLACEMENT_TCL = $(LMK_PNR_DIR)/top/macros.tcl
 
+# PLACEMENT
+# With the timing- and routability-driven modes the top's global placement had not converged
+# after 27 minutes, its overflow swinging as the modes reweighted the long nets between blocks.
+# Without them it takes about 7 minutes. The repair after global routing is left out as well,
+# because the repair at the clock tree already works on every path between blocks.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+export SKIP_INCREMENTAL_REPAIR = 1
+
 # ROUTING LAYERS
 # The top routes up to TopMetal2. TopMetal1 and TopMetal2 cross the blocks that stop at Metal5,
 # and the abstracts of the loop and the bit synchronizer block TopMetal1 over them.
