@@ -32,6 +32,7 @@ module lmk_aid
 
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned PENDING_W = 7;
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
 
   typedef enum logic [1:0] {
     BEAT_FIRST  = 2'd0,
@@ -156,34 +157,41 @@ module lmk_aid
   // HEAD CHECKS
   // The head is checked when the message before it has left, against the slot state of this
   // cycle, and its verdict is held in a register for one cycle (drop) or until the loops take it.
-  logic                  verdict_pass_q;  // offered to the loops
-  logic                  verdict_drop_q;  // leaves in this cycle
-  logic                  verdict_valid;
-  reason_e               verdict_reason_q;
-  aid_msg_t              verdict_msg_q;
-  logic                  in_range;
-  logic     [SLOT_W-1:0] index;
-  logic                  drop;
-  reason_e               reason;
-  logic                  leave;
-  logic                  head_drop;
-  logic                  taken;
+  logic     verdict_pass_q;  // offered to the loops
+  logic     verdict_drop_q;  // leaves in this cycle
+  logic     verdict_valid;
+  reason_e  verdict_reason_q;
+  aid_msg_t verdict_msg_q;
+  logic     in_range;
+  logic     drop;
+  reason_e  reason;
+  logic     leave;
+  logic     head_drop;
+  logic     taken;
 
   assign verdict_valid = verdict_pass_q || verdict_drop_q;
   assign check = head_valid && !verdict_valid;
   assign in_range = head.slot < SLOT_W'(NUM_SLOT);
-  assign index = in_range ? head.slot : '0;
+
+  // Slot state over every value of the slot field, so that no read passes the end of a vector
+  logic [SLOT_SPAN-1:0]                engaged_span;
+  logic [SLOT_SPAN-1:0]                rate_hw_span;
+  logic [SLOT_SPAN-1:0][AID_GEN_W-1:0] gen_span;
+
+  assign engaged_span = SLOT_SPAN'(engaged);
+  assign rate_hw_span = SLOT_SPAN'(slot_rate_hw_i);
+  assign gen_span = (SLOT_SPAN * AID_GEN_W)'(gen_q);
 
   always_comb begin
     drop   = 1'b1;
     reason = REASON_GEN;
     if (!in_range) begin
       reason = REASON_RANGE;
-    end else if (!engaged[index]) begin
+    end else if (!engaged_span[head.slot]) begin
       reason = REASON_IDLE;
-    end else if (!slot_rate_hw_i[index]) begin
+    end else if (!rate_hw_span[head.slot]) begin
       reason = REASON_SOFT;
-    end else if (head.generation != gen_q[index]) begin
+    end else if (head.generation != gen_span[head.slot]) begin
       reason = REASON_GEN;
     end else begin
       drop = 1'b0;
