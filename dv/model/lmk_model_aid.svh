@@ -55,7 +55,7 @@ class lmk_model_aid;
   // A message leaves the FIFO within head_cycles of reaching its head, plus the drain wait when it
   // passes. The exact cycle is the design's, so the model only knows a window.
   int unsigned     head_cycles = 8;
-  int unsigned     drain_wait = 160;  // AID_DRAIN_WAIT of the loop section
+  int unsigned     drain_wait = 73;   // AID_DRAIN_WAIT of the loop section and a commit response wait
   int unsigned     read_margin = 8;   // uncertainty of the model's dump read cycle
 
   // COUNTERS
@@ -339,8 +339,8 @@ class lmk_model_aid;
     if (aid.drops != '{1, 1, 1, 1, 2} || aid.taken != 1 || aid.pulses != 6 || aid.record[3].rf != 77 ||
         aid.record[3].rr != 5 || aid.record[3].rt != 9 || !aid.valid(3)) begin
       failures++;
-      $display("aid self-check: drops %p taken %0d pulses %0d record %p", aid.drops, aid.taken, aid.pulses,
-               aid.record[3]);
+      $display("aid self-check: drops %p taken %0d pulses %0d record %0d %0d %0d", aid.drops, aid.taken,
+               aid.pulses, aid.record[3].rf, aid.record[3].rr, aid.record[3].rt);
     end
 
     // Generations: an arm, a stop, a stop and arm between two looks, a clone onto a slot
@@ -368,7 +368,8 @@ class lmk_model_aid;
     aid.clone(3, 5);
     if (!aid.valid(5) || aid.record[5].rf != 77 || !aid.enable[5]) begin
       failures++;
-      $display("aid self-check: clone gives record %p enable %0d", aid.record[5], aid.enable[5]);
+      $display("aid self-check: clone gives record %0d valid %0d enable %0d", aid.record[5].rf, aid.valid(5),
+               aid.enable[5]);
     end
     aid.record[3].rw = 0;
     aid.clone(3, 5);

@@ -3,8 +3,9 @@ module lmk_aid_props
   import lmk_pkg::*;
   import lmk_cfg_pkg::*;
 #(
-    parameter int unsigned DRAIN_WAIT = 160,  // AID_DRAIN_WAIT of the loop section
-    parameter int unsigned HEAD_CYCLES = 8    // from the FIFO head to the drain port or the drop
+    parameter int unsigned DRAIN_WAIT = 73,   // AID_DRAIN_WAIT and a dump's wait for its commit response
+    parameter int unsigned HEAD_CYCLES = 8,   // from the FIFO head to the drain port or the drop
+    parameter int unsigned PULSE_SLACK = 8    // drop pulses that may still be owed
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -71,10 +72,15 @@ module lmk_aid_props
       past_cycles <= 0;
     end else begin
       entry_t entry;
-      longint unsigned frames_now = frames;
-      longint unsigned drops_now = drops + (drop_o ? 1 : 0);
-      longint unsigned skipped_now = skipped;
-      int index = -1;
+      longint unsigned frames_now;
+      longint unsigned drops_now;
+      longint unsigned skipped_now;
+      int index;
+      // Static variables of the block, so set on every edge
+      frames_now = frames;
+      drops_now = drops + (drop_o ? 1 : 0);
+      skipped_now = skipped;
+      index = -1;
       now <= now + 1;
       if (past_cycles < 3) past_cycles <= past_cycles + 1;
       if (init_done_i) init_seen <= 1'b1;
@@ -102,11 +108,16 @@ module lmk_aid_props
           beats <= 0;
         end else beats <= beats + 1;
       end
+      // Each drop pulse beyond the framing errors stands for the oldest pending message
+      while (pending.size() > 0 && drops_now > frames_now + skipped_now) begin
+        void'(pending.pop_front());
+        skipped_now++;
+      end
       frames <= frames_now;
       drops <= drops_now;
       skipped <= skipped_now;
-      // A drop pulse may follow its message by a cycle or two, so two may be outstanding
-      out_of_order_q <= drops_now + 2 < frames_now + skipped_now;
+      // Drop pulses are given one per cycle after their drops, so a burst may leave several to come
+      out_of_order_q <= drops_now + PULSE_SLACK < frames_now + skipped_now;
       waited_out_q <= pending.size() > 0 &&
                       now - pending[0].cycle > longint'(AID_DEPTH + 1) * (DRAIN_WAIT + HEAD_CYCLES);
     end

@@ -49,6 +49,8 @@ class lmk_aid_src;
   lmk_aid_stream    streams[$];
   bit [7:0]         slot_gen[64];      // aiding generation as last read in LOOP_AID
   bit               streaming;
+  bit               read_each_round = 1'b1;  // read the generations before every round of sends
+  longint unsigned  max_lag;           // input samples from a send's due sample to its send, at most
 
   // ACCOUNTING
   lmk_aid_beats     queue[$];
@@ -135,20 +137,23 @@ class lmk_aid_src;
   // generator's phase
   function real cycles_at(int s, int unsigned a, longint n);
     lmk_roll_gen roll;
-    if (n < 0) n = 0;
     if ($cast(roll, gen)) return roll.roll_carrier_cycles(s, a, longint'(n));
     return gen.carrier_cycles(s, a, longint'(n));
   endfunction
 
+  // The differences never reach before input sample 0, so the first samples take the slope a
+  // little later
   function real doppler_hz(int s, int unsigned a, longint n);
     longint half = 2_000;
-    real hz = (cycles_at(s, a, n + half) - cycles_at(s, a, n - half)) / (2.0 * half / gen.sample_rate);
+    longint centre = (n < half) ? half : n;
+    real hz = (cycles_at(s, a, centre + half) - cycles_at(s, a, centre - half)) / (2.0 * half / gen.sample_rate);
     return hz - (gen.sats[s].carrier_hz() - 1590.0e6);
   endfunction
 
   function real doppler_rate(int s, int unsigned a, longint n);
     longint half = 40_000;
-    return (doppler_hz(s, a, n + half) - doppler_hz(s, a, n - half)) / (2.0 * half / gen.sample_rate);
+    longint centre = (n < half + 2_000) ? half + 2_000 : n;
+    return (doppler_hz(s, a, centre + half) - doppler_hz(s, a, centre - half)) / (2.0 * half / gen.sample_rate);
   endfunction
 
   static function real band_rate(bit glonass);
@@ -178,7 +183,15 @@ class lmk_aid_src;
     real hz;
     bit [7:0] g = slot_gen[stream.slot] + (stream.wrong_gen ? 8'd1 : 8'd0);
     if (tag < 0) tag = 0;
-    hz = doppler_hz(stream.sat, stream.antenna, tag) + stream.offset_hz + stream.error_hz * gaussian();
+    hz = doppler_hz(stream.sat, stream.antenna, tag);
+
+    // Without roll the phase difference must give the satellite's own Doppler
+    if (gen.roll_rate == 0.0) begin
+      real direct = gen.sats[stream.sat].doppler_at(real'(tag) / gen.sample_rate);
+      if (hz - direct > 0.01 || direct - hz > 0.01)
+        lmk_fail($sformatf("aiding source: Doppler %0.4f Hz from the phase, %0.4f Hz from the satellite", hz, direct));
+    end
+    hz += stream.offset_hz + stream.error_hz * gaussian();
     send(8'(stream.slot), g, 48'(tag), freq_word(hz, glonass),
          rate_word(doppler_rate(stream.sat, stream.antenna, tag), glonass));
     stream.sent++;
@@ -205,10 +218,11 @@ class lmk_aid_src;
       longint unsigned now = fe.strobes;
       foreach (streams[k]) if (streams[k].on && now >= streams[k].next_sample) due = 1'b1;
       if (due) begin
-        read_generations();
+        if (read_each_round) read_generations();
         now = fe.strobes;
         foreach (streams[k]) begin
           if (!streams[k].on || now < streams[k].next_sample) continue;
+          if (now - streams[k].next_sample > max_lag) max_lag = now - streams[k].next_sample;
           truth_message(streams[k], now);
           streams[k].next_sample += longint'($floor(streams[k].period_ms * 40_000.0 + 0.5));
           if (streams[k].next_sample <= now) streams[k].next_sample = now + 1;
