@@ -315,6 +315,34 @@ Reset clears the pair table (every entry disabled, slots and offsets 0), sets AT
 A walk cut by reset writes no further record, and the timebase and the record unit are reset with it.
 The request ready of lmk_att is low during reset and in the first cycle after it, so the first access after reset is taken from the second cycle on and sees the reset values.
 
+Loop profile
+------------
+
+A difference holds the carrier tracking errors of its two slots, because each slot runs its own loop, so it is only as good as the profile they track with.
+The other satellites on an antenna move the phase of a 1 ms prompt from dump to dump through their code cross-correlation, by a different amount on each antenna.
+At 1 ms the FLL of the pull-in profile reads these moves as frequency errors and leaves the carrier up to about 2 Hz off when it hands over to the PLL.
+The 15 Hz second-order PLL then works the error off over about 100 ms, and on the way the carrier phase of one slot moves by up to 0.03 cycle (``track_att_roll`` with the pull-in profile).
+
+Slots used for attitude therefore track with a third-order PLL at 15 Hz and 1 ms without the FLL, from the formulas of the loop section, once they are pulled in or started on a known carrier:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value
+   * - LOOP_CTRL
+     - 0x03, order 3, no ambiguity count, no FLL
+   * - PLL_K1, PLL_K2, PLL_K3
+     - 695135, 1033444, 4944
+   * - FLL_K1, FLL_K2
+     - 0, 0
+   * - DLL_K1
+     - 879609, 4 Hz at spacing 4
+
+The largest root of its carrier loop is 0.9857.
+It holds no steady phase error under a constant phase acceleration such as that of the roll, and the cross-correlation moves its carrier phase far less than the FLL did.
+A clone copies the carrier frequency of its source, so a clone of a slot on this profile starts in track.
+
 Ports
 -----
 

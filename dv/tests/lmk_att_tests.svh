@@ -54,9 +54,15 @@ class lmk_att_bench extends lmk_acq_bench;
   endtask
 
   // SOURCES
+  // The carrier rate comes from the roll's truth at antenna 0, which holds the windup and the
+  // antenna's motion, up to about 1 Hz beside the satellite's Doppler.
   task arm_sources();
     start_block = block_ahead(BAND_GPS, 6);
-    for (int k = 0; k < SATS; k++) arm_owned(k, truth(k, 0, start_block, 1), k != aided_sat);
+    for (int k = 0; k < SATS; k++) begin
+      lmk_track_arm_t arm = truth(k, 0, start_block, 1);
+      arm.carr_rate = lmk_att_truth::to_rate(geometry.slot_rate(k, 0, longint'(start_block) * 256), 4);
+      arm_owned(k, arm, k != aided_sat);
+    end
   endtask
 
   // QUIET TIME FOR A CLONE
@@ -138,6 +144,26 @@ class lmk_att_bench extends lmk_acq_bench;
         slip_targets.push_back(slot.last_raised + 2);
       end
     end
+  endtask
+
+  // TRACKING PROFILE
+  // Third-order PLL at 15 Hz and 1 ms without the FLL, with the pull-in profile's 4 Hz DLL, from the
+  // formulas of the loop section. The sources are armed from the truth and the clones copy a tracking
+  // source, so no pull-in is needed. The FLL of the pull-in profile is driven at 1 ms by the other
+  // satellites' cross-correlation and leaves up to 2 Hz when it hands over, which its 15 Hz
+  // second-order PLL works off over about 100 ms with up to 0.03 cycle of phase error.
+  task tracking_profile(int unsigned p);
+    bit [15:0] base = lmk_reg_pkg::LOOP_PROFILE_BASE + 16'(p) * lmk_reg_pkg::LOOP_PROFILE_STRIDE;
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_CTRL, 32'h03);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K1, 32'd695135);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K2, 32'd1033444);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K3, 32'd4944);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K1, 32'd0);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K2, 32'd0);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_DLL_K1, 32'd879609);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_LOCK, 32'd0);
+    model.loop.profile[p] = '{ctrl: 32'h03, pll_k: '{695135, 1033444, 4944}, fll_k: '{0, 0}, dll_k: 879609,
+                              lock_threshold: 16'd0, loss_time: 16'd0};
   endtask
 
   // ATTITUDE REGISTERS
@@ -274,7 +300,8 @@ class lmk_att_tests;
 
   // DIFFERENCES DURING ROLL
   // Twelve noiseless GPS satellites on antenna 0 are cloned onto antennas 1 to 3 and the 36 pairs
-  // are walked at every TIC. The short run takes 1 ms TICs over about 21 ms. The full run spaces
+  // are walked at every TIC. The short run takes 19 TICs 1 ms apart, and its last two come after
+  // every pair has made the 17 sign comparisons that the half-cycle share needs. The full run spaces
   // its TICs 0.2 s, then 0.1 s, with a request that falls due while a TIC is open and is skipped.
   // Every DIFF record is compared with the model, and every result with the geometry. Planted on
   // the way: a target half a cycle off, a slip of two half-cycle steps on an aided slot, a slot
@@ -285,12 +312,12 @@ class lmk_att_tests;
     lmk_model_rec observed[$];
     lmk_att_result_t results[$];
     longint unsigned tic_samples[$];
-    int unsigned tics = full ? 8 : 30;
+    int unsigned tics = full ? 8 : 19;
     int unsigned share = 17;
-    int unsigned slip_tic = 23;               // the first step is committed for an epoch before it
-    int unsigned disable_tic = 25;            // slot 17 is disabled before it
-    int unsigned reclone_tic = 27;
-    int unsigned write_tic = 28;              // pair 3's offset is written during its walk
+    int unsigned slip_tic = 11;               // the first step is committed for an epoch before it
+    int unsigned disable_tic = 14;            // slot 17 is disabled before it
+    int unsigned reclone_tic = 16;
+    int unsigned write_tic = 17;              // pair 3's offset is written during its walk
     int unsigned settled_tic = tics - 1;      // from here on every pair is locked and decided
     int unsigned slip_pair = 19;              // slot 7 against slot 31
     int unsigned disabled_pair = 5;           // slot 5 against slot 17
@@ -307,9 +334,11 @@ class lmk_att_tests;
     env.max_cycles = full ? 64'd200_000_000 : 64'd4_000_000;
     bench.place_satellites();
     bench.setup(1'b0);
-    bench.pull_in_profile(0);
+    // +ATT_PULL_IN runs the slots on the pull-in profile instead, to show its phase errors
+    if ($test$plusargs("ATT_PULL_IN")) bench.pull_in_profile(0);
+    else bench.tracking_profile(0);
     bench.arm_sources();
-    while (env.fe.strobes < bench.start_block * 256 + 3 * 40_000) env.wait_cycles(2000);
+    while (env.fe.strobes < bench.start_block * 256 + 2 * 40_000) env.wait_cycles(2000);
     bench.clone_all();
     $display("%s: 36 clones done at input sample %0d", name, env.fe.strobes);
     bench.program_pairs(share);
@@ -347,6 +376,9 @@ class lmk_att_tests;
         end
         $display("%s: TIC %0d at input sample %0d:%s", name, k + 1, tic_samples[k], text);
       end
+      if ($test$plusargs("ATT_DIAG"))
+        $display("ATTDIAG GAIN %0d %0d %0d %0d %0d", k + 1, env.tb.fe_gain[0], env.tb.fe_gain[1], env.tb.fe_gain[2],
+                 env.tb.fe_gain[3]);
       if (full && k == 1) env.host.write(R_TIC_PERIOD, 32'd4_000_000);
       if (full && k == 3) begin
         // A request that falls due while this TIC is open is skipped
@@ -464,7 +496,9 @@ class lmk_att_tests;
           bench.fail($sformatf("TIC %0d pair %0d: flags %b at the end of the run, expected %b", x.tic, x.pair, x.flags,
                                want));
       end
-      if ((x.flags & 8'hFD) != 0) continue;
+      // An undecided result is checked modulo half a cycle, because its half cycle is not known yet
+      if ((x.flags & 8'hF9) != 0) continue;
+      if (x.flags[2]) error = error - $floor(2.0 * error + 0.5) / 2.0;
       // Between the two steps the slot is half a cycle off
       if (x.pair == slip_pair && slip_at.size() == 2 && x.tic >= slip_at[0] && x.tic < slip_at[1]) continue;
       checked++;
@@ -473,7 +507,7 @@ class lmk_att_tests;
         bench.fail($sformatf("TIC %0d pair %0d: difference %0.4f cycle off the geometry", x.tic, x.pair, error));
       begin
         int whole = int'($floor(value - truth + 0.5));
-        if (planted) continue;
+        if (planted || x.flags[2]) continue;
         if (!integer_part.exists(x.pair)) integer_part[x.pair] = whole;
         else if (integer_part[x.pair] != whole)
           bench.fail($sformatf("TIC %0d pair %0d: whole cycles moved from %0d to %0d", x.tic, x.pair,
@@ -482,8 +516,12 @@ class lmk_att_tests;
     end
     if (!full && slips_flagged != 2) bench.fail($sformatf("%0d of the two planted half-cycle steps flagged", slips_flagged));
     if (checked < 36 * 2) bench.fail($sformatf("only %0d unflagged results to check against the geometry", checked));
-    $display("FIGURE %s: %0d DIFF results, %0d unflagged within %0.4f cycle of the geometry (limit 0.02), %0d slips flagged, %0d aiding commits",
+    $display("FIGURE %s: %0d DIFF results, %0d unflagged or only undecided within %0.4f cycle of the geometry (limit 0.02), %0d slips flagged, %0d aiding commits",
              name, results.size(), checked, worst, slips_flagged, bench.aid_commits);
+
+    // +ATT_DIAG lists each slot's latched carrier against the truth and every prompt, for the
+    // breakdown of an error into the slots of its pair
+    if ($test$plusargs("ATT_DIAG")) diagnose(bench, observed);
 
     // RECORD ORDER
     // The DIFF records of a TIC follow its TIC record and come before the next TIC's measurements
@@ -502,6 +540,26 @@ class lmk_att_tests;
 
     reset_in_walk(env, bench, name);
   endtask
+
+  static function void diagnose(lmk_att_bench bench, lmk_model_rec observed[$]);
+    foreach (observed[o]) begin
+      lmk_model_rec r = observed[o];
+      if (r.kind == REC_MEAS && r.slot < 48) begin
+        int unsigned sat = r.slot % 12;
+        int unsigned antenna = r.slot / 12;
+        real phase = real'(r.word[3]) + real'(r.word[4]) / 4294967296.0;
+        real truth = bench.geometry.slot_cycles(sat, antenna, r.sample_time);
+        real rate = real'($signed(r.word[5])) / 4294967296.0 / 4.0;
+        real truth_rate = bench.geometry.slot_rate(sat, antenna, r.sample_time);
+        $display("ATTDIAG MEAS %0d %0d %0d %0.6f %0.4f", r.aux, r.slot, r.sample_time,
+                 lmk_att_truth::wrap_cycle(phase - truth), (rate - truth_rate) * 40.0e6);
+      end
+      if (r.kind == REC_DUMP && r.slot < 48)
+        $display("ATTDIAG DUMP %0d %0d %0d %0d %0d %0d %0d %0d %0d", r.slot, r.aux, r.sample_time,
+                 $signed(r.word[0]), $signed(r.word[1]), $signed(r.word[2]), $signed(r.word[3]),
+                 $signed(r.word[4]), $signed(r.word[5]));
+    end
+  endfunction
 
   // RESET IN THE MIDDLE OF A WALK
   // One more TIC, a reset a few cycles into its walk, and an attitude read and write held on the
