@@ -318,12 +318,14 @@ The request ready of lmk_att is low during reset and in the first cycle after it
 Loop profile
 ------------
 
-A difference holds the carrier tracking errors of its two slots, because each slot runs its own loop, so it is only as good as the profile they track with.
+A difference holds the carrier tracking errors of its two slots, because each slot runs its own loop, so it is only as good as the profile they track with and the time they have tracked.
 The other satellites on an antenna move the phase of a 1 ms prompt from dump to dump through their code cross-correlation, by a different amount on each antenna.
-At 1 ms the FLL of the pull-in profile reads these moves as frequency errors and leaves the carrier up to about 2 Hz off when it hands over to the PLL.
-The 15 Hz second-order PLL then works the error off over about 100 ms, and on the way the carrier phase of one slot moves by up to 0.03 cycle (``track_att_roll`` with the pull-in profile).
+This matters in two places:
 
-Slots used for attitude therefore track with a third-order PLL at 15 Hz and 1 ms without the FLL, from the formulas of the loop section, once they are pulled in or started on a known carrier:
+* At 1 ms the FLL of the pull-in profile reads these moves as frequency errors and leaves the carrier up to about 1.5 Hz off when it hands over to the PLL, which then works the error off over about 100 ms (the roll test run on the pull-in profile).
+* The first dump of a new or cloned slot steps its carrier by the whole of its prompt angle, and the error of that one prompt stays in the carrier until the PLL has worked it off. In the roll test (``make test-one TEST=track_att_roll``) the two slots of a pair start up to 0.04 cycle apart this way.
+
+Slots used for attitude therefore track with a third-order PLL at 25 Hz and 1 ms without the FLL, from the formulas of the loop section, once they are pulled in or started on a known carrier:
 
 .. list-table::
    :header-rows: 1
@@ -333,15 +335,16 @@ Slots used for attitude therefore track with a third-order PLL at 15 Hz and 1 ms
    * - LOOP_CTRL
      - 0x03, order 3, no ambiguity count, no FLL
    * - PLL_K1, PLL_K2, PLL_K3
-     - 695135, 1033444, 4944
+     - 1125434, 2755967, 21893
    * - FLL_K1, FLL_K2
      - 0, 0
    * - DLL_K1
      - 879609, 4 Hz at spacing 4
 
-The largest root of its carrier loop is 0.9857.
-It holds no steady phase error under a constant phase acceleration such as that of the roll, and the cross-correlation moves its carrier phase far less than the FLL did.
+The largest root of its carrier loop is 0.9763.
+It holds no steady phase error under a constant phase acceleration such as that of the roll, and it works off the error of the first dump faster than a 15 Hz loop.
 A clone copies the carrier frequency of its source, so a clone of a slot on this profile starts in track.
+Software uses the differences of a slot from 15 ms after its start or clone, the time the roll test allows.
 
 Ports
 -----

@@ -147,22 +147,20 @@ class lmk_att_bench extends lmk_acq_bench;
   endtask
 
   // TRACKING PROFILE
-  // Third-order PLL at 15 Hz and 1 ms without the FLL, with the pull-in profile's 4 Hz DLL, from the
-  // formulas of the loop section. The sources are armed from the truth and the clones copy a tracking
-  // source, so no pull-in is needed. The FLL of the pull-in profile is driven at 1 ms by the other
-  // satellites' cross-correlation and leaves up to 2 Hz when it hands over, which its 15 Hz
-  // second-order PLL works off over about 100 ms with up to 0.03 cycle of phase error.
+  // The attitude profile of the attitude section, a third-order PLL at 25 Hz and 1 ms without the
+  // FLL and with the pull-in profile's 4 Hz DLL. The sources are armed from the truth and the clones
+  // copy a tracking source, so no pull-in is needed.
   task tracking_profile(int unsigned p);
     bit [15:0] base = lmk_reg_pkg::LOOP_PROFILE_BASE + 16'(p) * lmk_reg_pkg::LOOP_PROFILE_STRIDE;
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_CTRL, 32'h03);
-    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K1, 32'd695135);
-    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K2, 32'd1033444);
-    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K3, 32'd4944);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K1, 32'd1125434);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K2, 32'd2755967);
+    env.host.write(base + lmk_reg_pkg::ADDR_LOOP_PLL_K3, 32'd21893);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K1, 32'd0);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_FLL_K2, 32'd0);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_DLL_K1, 32'd879609);
     env.host.write(base + lmk_reg_pkg::ADDR_LOOP_LOCK, 32'd0);
-    model.loop.profile[p] = '{ctrl: 32'h03, pll_k: '{695135, 1033444, 4944}, fll_k: '{0, 0}, dll_k: 879609,
+    model.loop.profile[p] = '{ctrl: 32'h03, pll_k: '{1125434, 2755967, 21893}, fll_k: '{0, 0}, dll_k: 879609,
                               lock_threshold: 16'd0, loss_time: 16'd0};
   endtask
 
@@ -323,6 +321,11 @@ class lmk_att_tests;
     int unsigned disabled_pair = 5;           // slot 5 against slot 17
     int unsigned half_pair = 2 * 12 + 4;      // slot 4 against slot 40
     bit [31:0] new_offset;
+    // A new slot's carrier is held to the geometry from 15 ms after its start, as the attitude
+    // section gives it
+    longint unsigned settle = 600_000;
+    longint unsigned settled_sample;
+    int unsigned first_checked = 0;
     real worst = 0.0;
     int unsigned checked = 0;
     int integer_part[int];
@@ -340,6 +343,7 @@ class lmk_att_tests;
     bench.arm_sources();
     while (env.fe.strobes < bench.start_block * 256 + 2 * 40_000) env.wait_cycles(2000);
     bench.clone_all();
+    settled_sample = env.fe.strobes + settle;
     $display("%s: 36 clones done at input sample %0d", name, env.fe.strobes);
     bench.program_pairs(share);
 
@@ -497,7 +501,8 @@ class lmk_att_tests;
                                want));
       end
       // An undecided result is checked modulo half a cycle, because its half cycle is not known yet
-      if ((x.flags & 8'hF9) != 0) continue;
+      if ((x.flags & 8'hF9) != 0 || x.sample < settled_sample) continue;
+      if (first_checked == 0 || x.tic < first_checked) first_checked = x.tic;
       if (x.flags[2]) error = error - $floor(2.0 * error + 0.5) / 2.0;
       // Between the two steps the slot is half a cycle off
       if (x.pair == slip_pair && slip_at.size() == 2 && x.tic >= slip_at[0] && x.tic < slip_at[1]) continue;
@@ -516,8 +521,8 @@ class lmk_att_tests;
     end
     if (!full && slips_flagged != 2) bench.fail($sformatf("%0d of the two planted half-cycle steps flagged", slips_flagged));
     if (checked < 36 * 2) bench.fail($sformatf("only %0d unflagged results to check against the geometry", checked));
-    $display("FIGURE %s: %0d DIFF results, %0d unflagged or only undecided within %0.4f cycle of the geometry (limit 0.02), %0d slips flagged, %0d aiding commits",
-             name, results.size(), checked, worst, slips_flagged, bench.aid_commits);
+    $display("FIGURE %s: %0d DIFF results, %0d unflagged or only undecided from TIC %0d on within %0.4f cycle of the geometry (limit 0.02), %0d slips flagged, %0d aiding commits",
+             name, results.size(), checked, first_checked, worst, slips_flagged, bench.aid_commits);
 
     // +ATT_DIAG lists each slot's latched carrier against the truth and every prompt, for the
     // breakdown of an error into the slots of its pair
