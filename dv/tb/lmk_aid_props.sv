@@ -142,6 +142,11 @@ module lmk_aid_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) s_axis_aid_tready_o |-> status_o.level < AID_DEPTH)
   else $error("aiding TREADY high with %0d messages in the FIFO", status_o.level);
 
+  // Ready is low only for a full FIFO once the loops' clear has ended
+  a_ready_when_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_seen && status_o.level < AID_DEPTH |-> s_axis_aid_tready_o)
+  else $error("aiding TREADY low with %0d messages in the FIFO after the loops' clear", status_o.level);
+
   // NO MESSAGE LOST, DUPLICATED OR REORDERED
   a_write_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !unknown_q)

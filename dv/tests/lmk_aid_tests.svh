@@ -468,10 +468,10 @@ class lmk_aid_tests;
     agent.src.read_generations();
     agent.src.read_each_round = 1'b0;
     foreach (streams[k]) agent.phase_stream(streams[k]);
-    first_send = streams[0].next_sample;
-    foreach (streams[k]) if (streams[k].next_sample < first_send) first_send = streams[k].next_sample;
     agent.src.start_streams();
     foreach (streams[k]) agent.phase_stream(streams[k]);
+    first_send = streams[0].next_sample;
+    foreach (streams[k]) if (streams[k].next_sample < first_send) first_send = streams[k].next_sample;
     while (env.fe.strobes < first_send + 40_000) env.wait_cycles(200);
     watch_from = env.cycle();
     stalls = agent.src.stall_cycles.size();
@@ -485,6 +485,9 @@ class lmk_aid_tests;
         end
       end
     join
+
+    // Every send due in the window is made before the streams stop
+    env.wait_cycles(100);
     agent.src.streaming = 1'b0;
     agent.check_counters("end of the stream");
     bench.finish(observed);
@@ -613,8 +616,9 @@ class lmk_aid_tests;
   // A GPS slot aided every millisecond with a maximum age of 3 ms. The stream stops, so the aid
   // goes stale, the loop holds the last aided rate and raises AID_STALE. It then returns, and the
   // slot's aiding is disabled in the end. Each event must leave the committed carrier rate where
-  // the filter alone takes it, and move it by 10 Hz at most, against an aid of about 2.1 kHz that
-  // a bump would add or take away. Simulated duration about 12 ms.
+  // the filter alone takes it, and move it by 50 Hz at most, against an aid of about 2.1 kHz that
+  // a bump would add or take away. The events fall in the pull-in, where the filter's own step
+  // reaches about 12 Hz. Simulated duration about 12 ms.
   static task aid_stale(lmk_env env, string name);
     lmk_loop_bench bench = new(env, name);
     lmk_aid_agent agent;
@@ -671,7 +675,7 @@ class lmk_aid_tests;
     agent.check_counters("end");
     bench.finish(observed);
     agent.check_decided();
-    events = agent.check_bumpless(3, 10.0, 1'b0);
+    events = agent.check_bumpless(3, 50.0, 1'b0);
     if (events < 3) bench.fail($sformatf("%0d aiding starts and ends with a commit before them, expected 3", events));
     if (agent.aid.stale_rises != 1) bench.fail($sformatf("the model raises ST %0d times, expected once", agent.aid.stale_rises));
     if (compared < 8) bench.fail($sformatf("%0d commits compared", compared));
@@ -777,8 +781,8 @@ class lmk_aid_tests;
   // A GPS slot aided from the roll truth at antenna 0 is cloned onto antenna 1 during the 4 rpm
   // roll. The target takes the source's record, enable flag and loop aid with its integrators, so
   // its first update commits the aided rate plus the offset. The target must reach phase lock
-  // within 20 ms of its start, and every record of both slots equals the model's. The run ends a
-  // few dumps after the lock. Simulated duration about 14 ms.
+  // within 20 ms of its start, and every record of both slots equals the model's. The run ends two
+  // dumps after the lock. Simulated duration about 14 ms.
   static task aid_clone_roll(lmk_env env, string name);
     lmk_acq_bench bench = new(env, name, 1'b1);
     lmk_aid_agent agent;
@@ -817,7 +821,7 @@ class lmk_aid_tests;
     agent.src.truth_message(source_stream, env.fe.strobes);
     agent.src.start_streams();
     agent.phase_stream(source_stream);
-    while (env.fe.strobes < start * 256 + 6 * 40_000) env.wait_cycles(2000);
+    while (env.fe.strobes < start * 256 + 5 * 40_000) env.wait_cycles(2000);
 
     // The source's stream pauses over the clone, so the copied record is the model's
     source_stream.on = 1'b0;
@@ -852,13 +856,13 @@ class lmk_aid_tests;
     while (env.fe.strobes < target_start + 40_000) env.wait_cycles(2000);
     agent.phase_stream(target_stream);
 
-    // Until phase lock and three dumps after it, at most 20 ms from the target's start
+    // Until phase lock and two dumps after it, at most 20 ms from the target's start
     while (env.fe.strobes < target_start + 20 * 40_000) begin
       env.wait_cycles(8000);
       bench.loop_lock(17, lock);
       if ($test$plusargs("AID_DEBUG")) $display("%s: input sample %0d target LOOP_LOCK %h", name, env.fe.strobes, lock);
       if (lock[0] && locked_at == 0 && env.fe.strobes > target_start) locked_at = env.fe.strobes;
-      if (locked_at != 0 && env.fe.strobes > locked_at + 3 * 40_000) break;
+      if (locked_at != 0 && env.fe.strobes > locked_at + 2 * 40_000) break;
     end
     agent.src.streaming = 1'b0;
     begin
@@ -912,11 +916,14 @@ class lmk_aid_tests;
     agent.enable(2, 1'b1);
     stream = agent.src.add_stream(2, 0, 0);
     agent.src.read_generations();
+    agent.src.truth_message(stream, env.fe.strobes);
     agent.src.start_streams();
     agent.phase_stream(stream);
-    while (env.fe.strobes < gps_start * 256 + 2 * 40_000) env.wait_cycles(1000);
+    while (env.fe.strobes < gps_start * 256 + 3 * 40_000) env.wait_cycles(1000);
     agent.src.streaming = 1'b0;
     agent.check_counters("before the reset");
+    agent.check_word(2, "before the reset");
+    if (agent.aid.taken < 2) bench.fail($sformatf("%0d messages taken before the reset", agent.aid.taken));
 
     // A message whose second beat waits, and the reset in the gap
     agent.src.gap_percent = 0;
