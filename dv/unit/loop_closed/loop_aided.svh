@@ -186,6 +186,7 @@
       int unsigned pulses;
       logic [31:0] word;
       bit          ended_off;
+      string       label;
       unlocked_end = 0;
       slips = 0;
       lost = 0;
@@ -242,8 +243,12 @@
         stale += aid_stale_reads;
         invalid += aid_invalid;
       end
-      $display("FIGURE aided 10 g step at 30 dB-Hz %s: %0d half-cycle slips and %0d lock losses over %0d seeds (%0d runs with either), target none; largest phase excursion %.3f cycle, longest stretch without lock %.0f ms against a loss time of %0d ms; aided profile at %0d ms, aid from truth with %.2f Hz rms error and %.0f ms latency, %0d messages, longest drain wait %0d cycles (AID_DRAIN_WAIT %0d), aid applied on %0d of %0d reads from %0d ms, stale on %0d; %0d runs ended on a dump without phase lock; runs of %0d ms with the step at %0d ms",
-               system_name(band_e'(sys)), slips, lost, seeds, bad, peak, unlocked * 1000.0, AIDED_LOSS_TIME, AIDED_LEN,
+      // +AID_OFF runs the same slots without messages, as a control that is no figure
+      if ($test$plusargs("AID_OFF")) label = "CONTROL without aiding:";
+      else label = "FIGURE";
+      $display("%s aided 10 g step at 30 dB-Hz %s: %0d half-cycle slips and %0d lock losses over %0d seeds (%0d runs with either), target none; largest phase excursion %.3f cycle, longest stretch without lock %.0f ms against a loss time of %0d ms; aided profile at %0d ms, aid from truth with %.2f Hz rms error and %.0f ms latency, %0d messages, longest drain wait %0d cycles (AID_DRAIN_WAIT %0d), aid applied on %0d of %0d reads from %0d ms, stale on %0d; %0d runs ended on a dump without phase lock; runs of %0d ms with the step at %0d ms",
+               label, system_name(band_e'(sys)), slips, lost,
+               seeds, bad, peak, unlocked * 1000.0, AIDED_LOSS_TIME, AIDED_LEN,
                sent > 0 ? $sqrt(error_sq / sent) : 0.0, AID_LATENCY * 1000.0, sent, wait_max, AID_DRAIN_WAIT,
                reads - unapplied, reads, AID_CHECK_FROM_MS, stale, unlocked_end, rc.total_ms, rc.step_ms);
       if (slips > 0 || lost > 0)
