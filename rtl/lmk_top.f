@@ -72,6 +72,8 @@ rtl/loop/lmk_loop_front.sv
 rtl/loop/lmk_loop_lock.sv
 rtl/loop/lmk_loop_filter.sv
 rtl/loop/lmk_loop_disc.sv
+rtl/loop/lmk_loop_aid.sv
+rtl/loop/lmk_loop_record.sv
 rtl/loop/lmk_loop_core.sv
 rtl/loop/lmk_loop.sv
 rtl/bsync/lmk_bsync_pkg.sv
@@ -83,4 +85,6 @@ rtl/bsync/lmk_bsync_soft.sv
 rtl/bsync/lmk_bsync_batch.sv
 rtl/bsync/lmk_bsync_commit.sv
 rtl/bsync/lmk_bsync.sv
+rtl/aid/lmk_aid_fifo.sv
+rtl/aid/lmk_aid.sv
 rtl/top/lmk_top.sv

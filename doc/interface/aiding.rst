@@ -114,12 +114,15 @@ The message at the FIFO head is checked, in this order, against the slot state i
    * - GEN
      - GEN differs from the slot's aiding generation
 
+A message is checked in the cycle after the message before it has left the FIFO, and at the earliest in the third cycle after the edge that takes its second beat.
 A dropped message leaves the FIFO in the cycle after its check.
 A message that passes is offered to lmk_loop on the drain port and leaves the FIFO on the edge on which lmk_loop accepts it.
 Messages leave the FIFO one at a time and in order, so at most one message is in flight between the FIFO and the slot records.
 A message for an armed slot is taken, so a slot's aiding can be in place before its first update.
 
 Every dropped message, framing errors included, increments the counter of its reason (saturating at 65535) and pulses error code 9 (``ERR_AID_DROP``) once, so the error latch raises an error record for it.
+The counter of a framing error is incremented on the edge that takes the beat with TLAST, and that of a failed check on the edge on which the message leaves.
+The pulses are given one per cycle from the cycle after the drop, so a framing error and a failed check on the same edge pulse in two consecutive cycles.
 Every message accepted by lmk_loop increments AID_TAKEN.
 
 Aiding generation
@@ -244,7 +247,7 @@ When ST rises the loop pulses the tracking interrupt AID_STALE once, in the cycl
 
 A dump that computes no aid (a short, invalid, status or discarded dump, or a software slot's dump) leaves F, LA, AF and ST as the loop section's rules leave its state.
 A status dump clears LA, AF and ST with the rest of the state.
-An initializing dump from a new generation starts with LA = 0 and AF = 0 before the rules above, and a clone's first dump keeps the cloned LA and AF.
+An initializing dump from a new generation, or from stage EMPTY, starts with LA = 0 and AF = 0 before the rules above, also when it computes no aid, and a clone's first dump keeps the cloned LA and AF.
 
 Clone
 -----
@@ -252,13 +255,14 @@ Clone
 A clone event copies the source's record, LA and AF to the target, together with its integrators.
 The copied record takes RG = the target's aiding generation in the cycle of the target's write, and RW as the source's, and it is written only if the source's record is valid, or else the target's RW is cleared.
 The target's ENABLE takes the source's.
+The source's record, its validity and ENABLE are taken in the cycle in which the event reads the source's state, as the loop section gives it.
 The target's first update then commits the source's aided rate plus the clone's offset, instead of dropping the whole aid.
 
 Timing
 ------
 
 The drain port yields to dump processing and to clone events.
-lmk_loop accepts a message in a cycle in which its state RAM is not read or written for a dump, a clone event or the clear after reset, and with the queue served one dump every LOOP_DUMP_CYCLES cycles the wait for the port is bounded by AID_DRAIN_WAIT cycles, given in the loop section.
+lmk_loop accepts a message in a cycle in which its state RAM is not read or written for a dump, a clone event or the clear after reset, nor held by a dump that waits in its last cycle for a commit response, and with the queue served one dump every LOOP_DUMP_CYCLES cycles the wait for the port is bounded by AID_DRAIN_WAIT cycles, given in the loop section.
 With 48 slots dumping every millisecond the loops are busy for about 4,000 cycles of every 80,000, so one message per slot per millisecond drains with no backpressure on the port after the first millisecond.
 
 Registers
@@ -274,14 +278,14 @@ Registers
      - Field
      - Reset
      - Description
-   * - 0x0F00
+   * - 0x0F40
      - AID_CTRL
      - RW
      - 15:0
      - MAX_AGE
      - 100
      - largest age of a fresh aid at the target sample, ms
-   * - 0x0F04
+   * - 0x0F44
      - AID_STATUS
      - RO
      - 6:0
@@ -293,30 +297,30 @@ Registers
      - 
      - 8
      - READY
-     - 0
+     - 1
      - TREADY as driven in the cycle of the read
-   * - 0x0F08
+   * - 0x0F48
      - AID_TAKEN
      - RO, WC
      - 31:0
      - 
      - 0
      - messages accepted into a slot record, wrapping, any write clears
-   * - 0x0F0C
+   * - 0x0F4C
      - AID_DROP_A
      - RO, WC
      - 15:0, 31:16
      - RANGE, IDLE
      - 0
      - dropped messages by reason, saturating, any write clears both
-   * - 0x0F10
+   * - 0x0F50
      - AID_DROP_B
      - RO, WC
      - 15:0, 31:16
      - SOFT, GEN
      - 0
      - dropped messages by reason, saturating, any write clears both
-   * - 0x0F14
+   * - 0x0F54
      - AID_DROP_C
      - RO, WC
      - 15:0
@@ -325,6 +329,8 @@ Registers
      - framing errors, saturating, any write clears
 
 A counter that is incremented in the cycle of a clearing write takes the increment over the clear, so no drop goes uncounted.
+The region starts at 0x0F40 because the attitude pair table runs to 0x0F1F.
+READY reads 1 at the first access after reset, since the register slave answers only after the init-done outputs are high.
 
 Slot window word 6 of the loops (offset 0x68) is LOOP_AID:
 

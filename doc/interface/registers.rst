@@ -230,8 +230,8 @@ The map is divided into regions.
    * - 0x0D00
      - attitude differences
    * - 0x0E00
-     - attitude pair table, 8 bytes per pair
-   * - 0x0F00
+     - attitude pair table, 8 bytes per pair (to 0x0F1F)
+   * - 0x0F40
      - inertial aiding
    * - 0x1000
      - slot windows, 0x80 per slot
@@ -301,14 +301,14 @@ Global
    * - 0x0010
      - IRQ_STATUS
      - W1C
-     - 18:0
+     - 19:0
      -
      - 0
      - sticky interrupt status, see Interrupts
    * - 0x0014
      - IRQ_ENABLE
      - RW
-     - 18:0
+     - 19:0
      -
      - 0
      - interrupt enables, same bits as IRQ_STATUS
@@ -1676,6 +1676,89 @@ The rules of each field are given in the attitude differences section.
      - 0
      - calibration offset, signed, in 2^-16 cycle
 
+Inertial aiding
+~~~~~~~~~~~~~~~
+
+These registers belong to the aiding intake, and the rules of each field are given in the inertial aiding section.
+The region starts at 0x0F40 because the attitude pair table runs to 0x0F1F.
+A write of any value to AID_TAKEN, AID_DROP_A, AID_DROP_B or AID_DROP_C answers OKAY and clears the register's counters from the cycle after the write, and a counter incremented in that cycle takes the increment over the clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Type
+     - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0x0F40
+     - AID_CTRL
+     - RW
+     - 15:0
+     - MAX_AGE
+     - 100
+     - largest age of a fresh aid at the target sample, ms
+   * - 0x0F44
+     - AID_STATUS
+     - RO
+     - 6:0
+     - LEVEL
+     - 0
+     - messages in the FIFO, 0 to 64
+   * -
+     -
+     -
+     - 8
+     - READY
+     - 1
+     - TREADY as driven in the cycle of the read
+   * - 0x0F48
+     - AID_TAKEN
+     - WC
+     - 31:0
+     -
+     - 0
+     - messages accepted into a slot record, wrapping
+   * - 0x0F4C
+     - AID_DROP_A
+     - WC
+     - 15:0
+     - RANGE
+     - 0
+     - messages dropped for a slot of 48 or more, saturating
+   * -
+     -
+     -
+     - 31:16
+     - IDLE
+     - 0
+     - messages dropped for a slot neither armed nor running, saturating
+   * - 0x0F50
+     - AID_DROP_B
+     - WC
+     - 15:0
+     - SOFT
+     - 0
+     - messages dropped for a slot whose rate channel the loops do not own, saturating
+   * -
+     -
+     -
+     - 31:16
+     - GEN
+     - 0
+     - messages dropped for a generation mismatch, saturating
+   * - 0x0F54
+     - AID_DROP_C
+     - WC
+     - 15:0
+     - FRAME
+     - 0
+     - framing errors, saturating
+
+READY is 1 at the first access after reset, because TREADY rises in the cycle after lmk_loop's init-done output and the register slave answers only after that.
+
 Slot windows
 ~~~~~~~~~~~~
 
@@ -1711,8 +1794,8 @@ Offset 0x4C and addresses from 0x2800 up are not mapped.
      - sticky slot flags
    * - 0x50 + 4w
      - loop word w (0 to 7)
-     - RO, W1C, WC
-     - per-slot lock, C/N0 and discriminator state of the loops
+     - RO, RW, W1C, WC
+     - per-slot lock, C/N0, discriminator and aiding state of the loops (word 6 LOOP_AID)
    * - 0x70 + 4w
      - bit synchronization word w (0 to 3)
      - RO

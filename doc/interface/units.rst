@@ -55,6 +55,32 @@ When the scheduler has written the target's words it pulses ``clone_event_t`` to
 The loops copy the source's frequency and frequency-rate integrators to the target and add ``freq_offset`` to the frequency integrator.
 The engine's ``store_o.pending`` bit tells the scheduler that the written-back code word holds an epoch that the next block raises, so the capture treats that write-back like one whose advance crosses an epoch.
 
+Aiding intake
+-------------
+
+The aiding intake, lmk_aid, reads the scheduler's ``slot_status_o`` and a per-slot vector ``slot_rate_hw_o``, the ``rate_hw`` bit that the scheduler took at the slot's last arm or clone.
+It drives three signals into the loops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Type
+     - Content
+   * - ``aid_wr``, ``aid_wr_ready``
+     - ``aid_wr_t``, logic
+     - drain port, one message that passed the checks, valid held until ready
+   * - ``aid_gen``
+     - logic [47:0][7:0]
+     - aiding generation of every slot, from registers
+   * - ``aid_cfg``
+     - ``aid_cfg_t``
+     - AID_CTRL from the register block
+
+The scheduler shows a clone target's new generation and armed state in the cycle in which it pulses ``clone_event_t``, so the target's aiding generation has advanced on the edge that ends that cycle.
+The loops write the target no earlier than three cycles after the event, and the copied record therefore takes the new generation.
+An assertion at the top checks that the event and the target's status agree.
+
 Slot window registers of the loops and bit synchronization
 ----------------------------------------------------------
 

@@ -70,6 +70,11 @@ module lmk_csr
     input  logic          att_req_ready_i,
     input  unit_rsp_t     att_rsp_i,
 
+    // Inertial aiding
+    output aid_cfg_t    aid_cfg_o,
+    input  aid_status_t aid_status_i,
+    output aid_clear_t  aid_clear_o,
+
     // Interrupts
     input  logic [IRQ_SOURCES-1:0] irq_set_i,
     output logic [    NUM_IRQ-1:0] irq_o
@@ -649,6 +654,9 @@ module lmk_csr
       .tbase_status_i(tbase_status_i),
       .rec_cfg_o     (rec_cfg_o),
       .rec_status_i  (rec_status_i),
+      .aid_cfg_o     (aid_cfg_o),
+      .aid_status_i  (aid_status_i),
+      .aid_clear_o   (aid_clear_o),
       .rate_a_o      (staging_rate_a),
       .rate_b_o      (staging_rate_b),
       .mode_o        (staging_mode),

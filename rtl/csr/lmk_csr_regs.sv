@@ -27,6 +27,9 @@ module lmk_csr_regs
     input  tbase_status_t               tbase_status_i,
     output rec_cfg_t                    rec_cfg_o,
     input  rec_status_t                 rec_status_i,
+    output aid_cfg_t                    aid_cfg_o,
+    input  aid_status_t                 aid_status_i,
+    output aid_clear_t                  aid_clear_o,
 
     // Staging contents for a commit
     output ctx_rate_a_t rate_a_o,
@@ -74,6 +77,7 @@ module lmk_csr_regs
     RW_REC_RD_INDEX,
     RW_REC_COAL_COUNT,
     RW_REC_COAL_TIMEOUT,
+    RW_AID_CTRL,
     RW_COUNT
   } rw_reg_e;
 
@@ -183,6 +187,11 @@ module lmk_csr_regs
         REC_COAL_COUNT_RESET
     };
     rw_table[RW_REC_COAL_TIMEOUT] = '{ADDR_REC_COAL_TIMEOUT, AllBits, REC_COAL_TIMEOUT_RESET};
+    rw_table[RW_AID_CTRL] = '{
+        ADDR_AID_CTRL,
+        field(AID_CTRL_MAX_AGE_LSB, AID_CTRL_MAX_AGE_W),
+        AID_CTRL_RESET
+    };
   endfunction
 
   // Addresses are offsets in the block of one antenna
@@ -345,9 +354,19 @@ module lmk_csr_regs
   // W1C AND COMMAND DECODE
   logic hit_irq_status;
   logic hit_strobe_err;
+  logic hit_aid_taken;
+  logic hit_aid_drop_a;
+  logic hit_aid_drop_b;
+  logic hit_aid_drop_c;
+  logic hit_aid_clear;  // counters that any write clears
 
   assign hit_irq_status = addr_i == ADDR_IRQ_STATUS;
   assign hit_strobe_err = addr_i == ADDR_STROBE_ERR;
+  assign hit_aid_taken  = addr_i == ADDR_AID_TAKEN;
+  assign hit_aid_drop_a = addr_i == ADDR_AID_DROP_A;
+  assign hit_aid_drop_b = addr_i == ADDR_AID_DROP_B;
+  assign hit_aid_drop_c = addr_i == ADDR_AID_DROP_C;
+  assign hit_aid_clear  = hit_aid_taken || hit_aid_drop_a || hit_aid_drop_b || hit_aid_drop_c;
 
   // READ-ONLY SOURCES
   localparam reg_addr_t NotchTrack[NOTCH_SECTIONS] = '{ADDR_NOTCH_TRACK0, ADDR_NOTCH_TRACK1};
@@ -402,6 +421,20 @@ module lmk_csr_regs
         ro_data[REC_STATUS_IDLE_LSB]    = rec_status_i.idle;
       end
       ADDR_REC_NEXT_SEQ: ro_data = rec_status_i.next_seq;
+      ADDR_AID_STATUS: begin
+        ro_data[AID_STATUS_LEVEL_LSB+:AID_STATUS_LEVEL_W] = aid_status_i.level;
+        ro_data[AID_STATUS_READY_LSB] = aid_status_i.ready;
+      end
+      ADDR_AID_TAKEN: ro_data = aid_status_i.taken;
+      ADDR_AID_DROP_A: begin
+        ro_data[AID_DROP_A_RANGE_LSB+:AID_DROP_A_RANGE_W] = aid_status_i.drop_range;
+        ro_data[AID_DROP_A_IDLE_LSB+:AID_DROP_A_IDLE_W] = aid_status_i.drop_idle;
+      end
+      ADDR_AID_DROP_B: begin
+        ro_data[AID_DROP_B_SOFT_LSB+:AID_DROP_B_SOFT_W] = aid_status_i.drop_soft;
+        ro_data[AID_DROP_B_GEN_LSB+:AID_DROP_B_GEN_W] = aid_status_i.drop_gen;
+      end
+      ADDR_AID_DROP_C: ro_data[AID_DROP_C_FRAME_LSB+:AID_DROP_C_FRAME_W] = aid_status_i.drop_frame;
       default: ro_hit = 1'b0;
     endcase
 
@@ -466,7 +499,8 @@ module lmk_csr_regs
 
   always_comb begin
     if (write_i) begin
-      error_o = !(rw_any_hit || hit_irq_status || hit_strobe_err) || write_refused;
+      error_o = !(rw_any_hit || hit_irq_status || hit_strobe_err || hit_aid_clear)
+          || write_refused;
     end else begin
       error_o = !(rw_any_hit || hit_irq_status || hit_strobe_err || ro_hit);
     end
@@ -476,6 +510,7 @@ module lmk_csr_regs
   logic [    NUM_ANT-1:0] strobe_clear_q;
   logic                   tic_request_q;
   logic                   rec_restart_q;
+  aid_clear_t             aid_clear_q;
   logic [    NUM_ANT-1:0] strobe_error_q;
   logic [IRQ_SOURCES-1:0] irq_clear;
   logic [IRQ_SOURCES-1:0] irq_set;
@@ -485,6 +520,7 @@ module lmk_csr_regs
       strobe_clear_q <= '0;
       tic_request_q  <= 1'b0;
       rec_restart_q  <= 1'b0;
+      aid_clear_q    <= '0;
       sample_hi_q    <= '0;
       strobe_error_q <= '0;
     end else begin
@@ -492,6 +528,10 @@ module lmk_csr_regs
                       ? wdata_lanes[STROBE_ERR_ANT_LSB+:STROBE_ERR_ANT_W] : '0;
       tic_request_q <= write_i && file_hit[RW_TIC_CTRL] && wdata_lanes[TIC_CTRL_REQUEST_LSB];
       rec_restart_q <= write_i && file_hit[RW_REC_CTRL] && wdata_lanes[REC_CTRL_RESTART_LSB];
+      aid_clear_q.taken  <= write_i && hit_aid_taken;
+      aid_clear_q.drop_a <= write_i && hit_aid_drop_a;
+      aid_clear_q.drop_b <= write_i && hit_aid_drop_b;
+      aid_clear_q.drop_c <= write_i && hit_aid_drop_c;
       strobe_error_q <= strobe_error;
       if (read_i && addr_i == ADDR_SAMPLE_LO) begin
         sample_hi_q <= tbase_status_i.sample[TIME_W-1:REG_DATA_W];
@@ -597,7 +637,11 @@ module lmk_csr_regs
     rec_cfg_o.coal_count   =
         rw_q[RW_REC_COAL_COUNT][REC_COAL_COUNT_VALUE_LSB+:REC_COAL_COUNT_VALUE_W];
     rec_cfg_o.coal_timeout = rw_q[RW_REC_COAL_TIMEOUT];
+
+    aid_cfg_o.max_age = rw_q[RW_AID_CTRL][AID_CTRL_MAX_AGE_LSB+:AID_CTRL_MAX_AGE_W];
   end
+
+  assign aid_clear_o = aid_clear_q;
 
   // STAGING
   always_comb begin
@@ -615,8 +659,8 @@ module lmk_csr_regs
 
   // ASSERTIONS
   `LMK_ASSERT(a_one_access, !(write_i && read_i), clk_i, rst_ni)
-  `LMK_ASSERT(a_one_rw_hit, $onehot0({file_hit, notch_hit, hit_irq_status, hit_strobe_err}), clk_i,
-              rst_ni)
+  `LMK_ASSERT(a_one_rw_hit, $onehot0({file_hit, notch_hit, hit_irq_status, hit_strobe_err,
+                                      hit_aid_clear}), clk_i, rst_ni)
   `LMK_ASSERT(a_rw_not_ro, !(rw_any_hit && ro_hit), clk_i, rst_ni)
   `LMK_ASSERT(a_tic_period_min, rw_q[RW_TIC_PERIOD] >= TIC_PERIOD_MIN, clk_i, rst_ni)
   `LMK_ASSERT(a_rec_size_min, rw_q[RW_REC_SIZE] >= REC_SIZE_MIN, clk_i, rst_ni)

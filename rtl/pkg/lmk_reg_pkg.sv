@@ -73,13 +73,15 @@ package lmk_reg_pkg;
   localparam int unsigned IRQ_SYNC_W = 1;
   localparam int unsigned IRQ_NOTCH_LSB = 18;
   localparam int unsigned IRQ_NOTCH_W = 1;
-  localparam int unsigned IRQ_SOURCES = 19;
+  localparam int unsigned IRQ_AID_STALE_LSB = 19;
+  localparam int unsigned IRQ_AID_STALE_W = 1;
+  localparam int unsigned IRQ_SOURCES = 20;
 
   // Status bits that drive each line
-  localparam reg_data_t IRQ_VALID_BITS = 32'h0007FF7F;
+  localparam reg_data_t IRQ_VALID_BITS = 32'h000FFF7F;
   localparam reg_data_t IRQ_LINE0_BITS = 32'h00000001;
   localparam reg_data_t IRQ_LINE1_BITS = 32'h0000800E;
-  localparam reg_data_t IRQ_LINE2_BITS = 32'h00070070;
+  localparam reg_data_t IRQ_LINE2_BITS = 32'h000F0070;
   localparam reg_data_t IRQ_LINE3_BITS = 32'h00007F00;
 
   localparam reg_addr_t ADDR_STROBE_ERR = 16'h0020;
@@ -570,6 +572,36 @@ package lmk_reg_pkg;
   localparam reg_data_t NOTCH_FREQ1_RESET = 32'h00000000;
   localparam reg_addr_t ADDR_NOTCH_TRACK1 = 16'h0028;
   localparam reg_addr_t ADDR_NOTCH_POWER1 = 16'h002C;
+
+  // INERTIAL AIDING
+  localparam reg_addr_t ADDR_AID_CTRL = 16'h0F40;
+  localparam int unsigned AID_CTRL_MAX_AGE_LSB = 0;
+  localparam int unsigned AID_CTRL_MAX_AGE_W = 16;
+  localparam reg_data_t AID_CTRL_RESET = 32'h00000064;
+
+  localparam reg_addr_t ADDR_AID_STATUS = 16'h0F44;
+  localparam int unsigned AID_STATUS_LEVEL_LSB = 0;
+  localparam int unsigned AID_STATUS_LEVEL_W = 7;
+  localparam int unsigned AID_STATUS_READY_LSB = 8;
+  localparam int unsigned AID_STATUS_READY_W = 1;
+
+  localparam reg_addr_t ADDR_AID_TAKEN = 16'h0F48;
+
+  localparam reg_addr_t ADDR_AID_DROP_A = 16'h0F4C;
+  localparam int unsigned AID_DROP_A_RANGE_LSB = 0;
+  localparam int unsigned AID_DROP_A_RANGE_W = 16;
+  localparam int unsigned AID_DROP_A_IDLE_LSB = 16;
+  localparam int unsigned AID_DROP_A_IDLE_W = 16;
+
+  localparam reg_addr_t ADDR_AID_DROP_B = 16'h0F50;
+  localparam int unsigned AID_DROP_B_SOFT_LSB = 0;
+  localparam int unsigned AID_DROP_B_SOFT_W = 16;
+  localparam int unsigned AID_DROP_B_GEN_LSB = 16;
+  localparam int unsigned AID_DROP_B_GEN_W = 16;
+
+  localparam reg_addr_t ADDR_AID_DROP_C = 16'h0F54;
+  localparam int unsigned AID_DROP_C_FRAME_LSB = 0;
+  localparam int unsigned AID_DROP_C_FRAME_W = 16;
 
   // SLOT WINDOWS
   localparam reg_addr_t SLOT_BASE = 16'h1000;

@@ -18,7 +18,7 @@ module lmk_rec
     input  logic                     acq_valid_i,
     output logic                     acq_ready_o,
     input  logic        [TIME_W-1:0] sample_count_i,
-    input  logic        [       7:0] error_i,
+    input  logic        [       8:0] error_i,
     input  rec_cfg_t                 cfg_i,
     output rec_status_t              status_o,
 

@@ -23,7 +23,7 @@ module lmk_rec_intake
     input  logic                   acq_valid_i,
     output logic                   acq_ready_o,
     input  logic  [    TIME_W-1:0] sample_count_i,
-    input  logic  [           7:0] error_i,
+    input  logic  [           8:0] error_i,
     input  logic                   free_i,          // a record left the FIFO
     output logic                   commit_o,        // a record is complete in the FIFO
     output logic                   ram_we_o,
@@ -43,8 +43,9 @@ module lmk_rec_intake
   localparam int unsigned SOURCE_SYNC = 2;
   localparam int unsigned SOURCE_ACQ = 3;
   localparam int unsigned SOURCE_ERROR = 4;
-  localparam int unsigned NUM_CODE = 8;
-  localparam int unsigned CODE_W = 3;
+  localparam int unsigned NUM_CODE = 9;
+  localparam int unsigned CODE_W = 4;
+  localparam int unsigned TURN_CODES = 1 << CODE_W;  // codes past NUM_CODE never pend
   localparam int unsigned PENDING_W = 8;
   localparam int unsigned WORDS = REC_PAYLOAD_W / 32;
   localparam int unsigned IMAGE_W = 2 * ROW_W;
@@ -66,20 +67,34 @@ module lmk_rec_intake
   logic [NUM_CODE-1:0][PENDING_W-1:0] pending_q;
   logic [  CODE_W-1:0]                code_turn_q;
   logic [  CODE_W-1:0]                code_pick;
+  logic [TURN_CODES-1:0]              pending_any;
   logic                               error_any;
   logic                               take_error;
 
   always_comb begin
-    error_any = 1'b0;
-    code_pick = code_turn_q;
-    for (int unsigned offset = 0; offset < NUM_CODE; offset++) begin
-      logic [CODE_W-1:0] index;
-      index = code_turn_q + CODE_W'(offset);
-      if (!error_any && (pending_q[index] != '0)) begin
-        error_any = 1'b1;
-        code_pick = index;
+    pending_any = '0;
+    for (int unsigned code = 0; code < NUM_CODE; code++) begin
+      pending_any[code] = pending_q[code] != '0;
+    end
+  end
+
+  // The rotation runs over all values of the code index, so that it wraps without a compare. The
+  // request to the source rotation is a plain OR, off the path of the pick.
+  assign error_any = |pending_any;
+
+  always_comb begin
+    logic [2*TURN_CODES-1:0] doubled;
+    logic [  TURN_CODES-1:0] rotated;
+    logic [      CODE_W-1:0] offset;
+    doubled = {pending_any, pending_any};
+    rotated = TURN_CODES'(doubled >> code_turn_q);
+    offset = '0;
+    for (int index = TURN_CODES - 1; index >= 0; index--) begin
+      if (rotated[index]) begin
+        offset = CODE_W'(index);
       end
     end
+    code_pick = code_turn_q + offset;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,7 +230,9 @@ module lmk_rec_intake
   always_comb begin
     words_t words;
     words = '0;
-    words[0] = 32'(pending_q[code_pick]);
+    if (code_pick < CODE_W'(NUM_CODE)) begin
+      words[0] = 32'(pending_q[code_pick]);
+    end
     error_record = '0;
     error_record.kind = REC_ERROR;
     error_record.slot = REC_NO_SLOT;
@@ -319,6 +336,7 @@ module lmk_rec_intake
   `LMK_ASSERT(a_fifo_no_underflow, !(free_i && (count_q == '0) && !store), clk_i, rst_ni)
   `LMK_ASSERT(a_rows_in_pairs, !(row0_q && row1_q), clk_i, rst_ni)
   `LMK_ASSERT(a_error_no_saturation, (error_i & saturated) == '0, clk_i, rst_ni)
+  `LMK_ASSERT(a_code_pick_range, error_any |-> (code_pick < CODE_W'(NUM_CODE)), clk_i, rst_ni)
   `LMK_ASSERT(a_turn_range, (int'(source_turn_q) < NUM_SOURCE) && (int'(source_turn_q) != SOURCE_DUMP),
               clk_i, rst_ni)
   `LMK_ASSERT(a_grant_onehot, $onehot0(grant_q), clk_i, rst_ni)

@@ -27,6 +27,7 @@ module lmk_sched
     output logic                           late_o,
     output logic                           slot_stop_o,
     output logic          [  NUM_SLOT-1:0] slot_running_o,
+    output logic          [  NUM_SLOT-1:0] slot_rate_hw_o,
     input  rate_commit_t                   rate_commit_i,
     output logic                           rate_commit_ready_o,
     output commit_rsp_t                    rate_commit_rsp_o,
@@ -131,6 +132,11 @@ module lmk_sched
       .mode_late_o  (slot_mode_late),
       .stop_o       (slot_stop)
   );
+
+  // Rate channel owner of each slot as taken at arm, for the aiding intake
+  for (genvar slot = 0; slot < NUM_SLOT; slot++) begin : g_rate_hw
+    assign slot_rate_hw_o[slot] = life[slot].rate_hw;
+  end
 
   // REQUEST PORTS
   lmk_sched_host u_host (

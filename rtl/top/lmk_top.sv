@@ -55,6 +55,12 @@ module lmk_top
   input  logic [3:0]                       m_axi_bid_i,
   input  logic [1:0]                       m_axi_bresp_i,
 
+  // AIDING STREAM
+  input  logic                             s_axis_aid_tvalid_i,
+  output logic                             s_axis_aid_tready_o,
+  input  logic [63:0]                      s_axis_aid_tdata_i,
+  input  logic                             s_axis_aid_tlast_i,
+
   // INTERRUPTS AND TIME
   output logic [NUM_IRQ-1:0]               irq_o,
   output logic                             pps_o,
@@ -154,6 +160,7 @@ module lmk_top
   logic                         late_update;
   logic                         slot_stop;
   logic        [NUM_SLOT-1:0]   slot_running;
+  logic        [NUM_SLOT-1:0]   slot_rate_hw;
 
   rate_commit_t  rate_commit;
   logic          rate_commit_ready;
@@ -191,6 +198,7 @@ module lmk_top
     .late_o          (late_update),
     .slot_stop_o     (slot_stop),
     .slot_running_o  (slot_running),
+    .slot_rate_hw_o  (slot_rate_hw),
     .rate_commit_i      (rate_commit),
     .rate_commit_ready_o(rate_commit_ready),
     .rate_commit_rsp_o  (rate_commit_rsp),
@@ -275,6 +283,16 @@ module lmk_top
     .ready_i(latch_bus_ready)
   );
 
+  // INERTIAL AIDING
+  aid_cfg_t                                 aid_cfg;
+  aid_status_t                              aid_status;
+  aid_clear_t                               aid_clear;
+  aid_wr_t                                  aid_wr;
+  logic                                     aid_wr_ready;
+  logic        [NUM_SLOT-1:0][AID_GEN_W-1:0] aid_gen;
+  logic                                     aid_drop;
+  logic                                     aid_stale;
+
   // LOOPS AND BIT SYNCHRONIZATION
   logic       dump_take;
   loop_cfg_t  loop_cfg;
@@ -313,7 +331,12 @@ module lmk_top
     .init_done_o    (loop_init_done),
     .lock_lost_o    (lock_lost),
     .slot_lock_o    (slot_lock),
-    .overflow_o     (loop_overflow)
+    .overflow_o     (loop_overflow),
+    .aid_wr_i       (aid_wr),
+    .aid_wr_ready_o (aid_wr_ready),
+    .aid_gen_i      (aid_gen),
+    .aid_cfg_i      (aid_cfg),
+    .aid_stale_o    (aid_stale)
   );
 
   lmk_bsync u_bsync (
@@ -336,6 +359,25 @@ module lmk_top
   );
 
   assign init_done = sched_init_done & loop_init_done & bsync_init_done;
+
+  // INERTIAL AIDING INTAKE
+  lmk_aid u_aid (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .s_axis_aid_tvalid_i(s_axis_aid_tvalid_i),
+    .s_axis_aid_tready_o(s_axis_aid_tready_o),
+    .s_axis_aid_tdata_i (s_axis_aid_tdata_i),
+    .s_axis_aid_tlast_i (s_axis_aid_tlast_i),
+    .slot_status_i      (slot_status),
+    .slot_rate_hw_i     (slot_rate_hw),
+    .init_done_i        (loop_init_done),
+    .wr_o               (aid_wr),
+    .wr_ready_i         (aid_wr_ready),
+    .gen_o              (aid_gen),
+    .clear_i            (aid_clear),
+    .status_o           (aid_status),
+    .drop_o             (aid_drop)
+  );
 
   // SNAPSHOT AND SEARCH
   snap_cfg_t             snap_cfg;
@@ -475,7 +517,7 @@ module lmk_top
   assign strobe_error_rise = strobe_error_any & ~strobe_error_q;
 
   // RECORDS
-  logic [7:0] rec_error;
+  logic [8:0] rec_error;
   logic       rec_irq;
   logic       axi_error;
   logic       rec_drop;
@@ -490,6 +532,7 @@ module lmk_top
     rec_error[ERR_LATE_UPDATE - 1] = late_update;
     rec_error[ERR_LOOP_OVERFLOW - 1] = loop_overflow;
     rec_error[ERR_COMMIT_REFUSED - 1] = commit_refused;
+    rec_error[ERR_AID_DROP - 1] = aid_drop;
   end
 
   lmk_rec u_rec (
@@ -548,6 +591,7 @@ module lmk_top
     irq_set[15] = snap_done;
     irq_set[16] = clone_end;
     irq_set[17] = sync_found;
+    irq_set[19] = aid_stale;
     irq_set[9] = overrun;
     irq_set[10] = double_error;
     irq_set[11] = axi_error;
@@ -610,6 +654,9 @@ module lmk_top
     .att_req_o       (att_req),
     .att_req_ready_i (att_req_ready),
     .att_rsp_i       (att_rsp),
+    .aid_cfg_o       (aid_cfg),
+    .aid_status_i    (aid_status),
+    .aid_clear_o     (aid_clear),
     .irq_set_i       (irq_set),
     .irq_o           (irq_o)
   );
@@ -622,5 +669,10 @@ module lmk_top
   `LMK_ASSERT_KNOWN(awvalid_known_a, m_axi_awvalid_o, clk_i, rst_n)
   `LMK_ASSERT_KNOWN(wvalid_known_a, m_axi_wvalid_o, clk_i, rst_n)
   `LMK_ASSERT(no_record_write_before_init_a, !init_done |-> !m_axi_awvalid_o, clk_i, rst_n)
+  // The aiding intake advances a clone target's aiding generation on the edge after the event,
+  // ahead of the loop's write of the target, only if the scheduler shows the target's new
+  // generation in the cycle of the event.
+  `LMK_ASSERT(clone_generation_shown_a, clone_event.valid |->
+              (slot_status[clone_event.target].generation == clone_event.generation), clk_i, rst_n)
 
 endmodule
