@@ -93,58 +93,47 @@ module lmk_dfe_agc
   end
 
   // GAIN STEP
-  // The top bin is compared in the window's last cycle, on the count that is being published,
-  // and the step and clamp follow in the next cycle, so the gain still appears on schedule.
-  // Each possible count of that cycle is compared ahead, and the sample only picks the result.
-  localparam int unsigned TOP_ADDS = 4;  // a sample adds 0, 1 or 2 to the top bin
-
-  logic        [       HIST_W:0] upper;
-  logic        [   TOP_ADDS-1:0] above;
-  logic        [   TOP_ADDS-1:0] below;
-  logic        [            1:0] top_add;
-  logic                          step_down_q;
-  logic                          step_up_q;
+  // The target and dead band are copied in the window's last cycle, which reads them there, and
+  // the published top count is compared with the copies in the next cycle, where the step and
+  // clamp follow, so the gain still appears on schedule. The register file's flops sit far across
+  // the die, so no comparison waits on them.
+  logic        [       HIST_W:0] upper;  // target + dead band on the port, for the assertion
+  logic        [     HIST_W-1:0] target_q;
+  logic        [     HIST_W-1:0] deadband_q;
+  logic                          step_down;
+  logic                          step_up;
   logic signed [GAIN_STEP_W-1:0] stepped;
   logic signed [GAIN_STEP_W-1:0] raised;
   logic        [     GAIN_W-1:0] gain_q;
   logic        [     GAIN_W-1:0] gain_d;
 
-  assign upper   = {1'b0, cfg_i.agc_target} + {1'b0, cfg_i.agc_deadband};
-  assign top_add = 2'(bin_i == 2'(TOP_BIN)) + 2'(bin_q == 2'(TOP_BIN));
+  assign upper = {1'b0, cfg_i.agc_target} + {1'b0, cfg_i.agc_deadband};
 
-  always_comb begin
-    for (int k = 0; k < TOP_ADDS; k++) begin
-      logic [HIST_W:0] top_sum;
-      logic [HIST_W:0] top_count;
-      top_sum   = {1'b0, count_q[TOP_BIN]} + (HIST_W + 1)'(k);
-      top_count = top_sum[HIST_W] ? {1'b0, COUNT_MAX} : top_sum;
-      above[k]  = top_count > upper;
-      below[k]  = top_count + {1'b0, cfg_i.agc_deadband} < {1'b0, cfg_i.agc_target};
-    end
-  end
-
-  // Decision
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_down_q <= 1'b0;
-      step_up_q   <= 1'b0;
+      target_q   <= '0;
+      deadband_q <= '0;
     end else if (window_end) begin
-      step_down_q <= count_i ? above[top_add] : above[0];
-      step_up_q   <= count_i ? below[top_add] : below[0];
+      target_q   <= cfg_i.agc_target;
+      deadband_q <= cfg_i.agc_deadband;
     end
   end
 
-  // Step and clamp
+  // Decision, on the count published in the previous cycle
+  assign step_down = {1'b0, hist_q[TOP_BIN]} > {1'b0, target_q} + {1'b0, deadband_q};
+  assign step_up   = {1'b0, hist_q[TOP_BIN]} + {1'b0, deadband_q} < {1'b0, target_q};
+
+  // Step and clamp, formed for each outcome beside the decision, which only picks one
+  logic [2:0][GAIN_W-1:0] clamped;  // gain after a step down, no step and a step up
+
   always_comb begin
-    stepped = $signed({2'b00, gain_q});
-    if (step_down_q) begin
-      stepped = stepped - 1'b1;
-    end else if (step_up_q) begin
-      stepped = stepped + 1'b1;
+    for (int o = 0; o < 3; o++) begin
+      stepped = $signed({2'b00, gain_q}) + $signed(GAIN_STEP_W'(o - 1));
+      raised = (stepped < $signed({2'b00, cfg_i.gain_min})) ? $signed({2'b00, cfg_i.gain_min}) :
+          stepped;
+      clamped[o] = (raised > $signed({2'b00, cfg_i.gain_max})) ? cfg_i.gain_max : GAIN_W'(raised);
     end
-    raised = (stepped < $signed({2'b00, cfg_i.gain_min})) ? $signed({2'b00, cfg_i.gain_min}) :
-        stepped;
-    gain_d = (raised > $signed({2'b00, cfg_i.gain_max})) ? cfg_i.gain_max : GAIN_W'(raised);
+    gain_d = step_down ? clamped[0] : (step_up ? clamped[2] : clamped[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,9 +153,9 @@ module lmk_dfe_agc
   `LMK_ASSERT(GainInLimits, ($past(publish_q) && !$past(cfg_i.agc_manual) && ($past(cfg_i.gain_min)
                             <= $past(cfg_i.gain_max))) |-> ((gain_q >= $past(cfg_i.gain_min)
                             ) && (gain_q <= $past(cfg_i.gain_max))), clk_i, rst_ni)
-  `LMK_ASSERT(OneStep, !(step_down_q && step_up_q), clk_i, rst_ni)
+  `LMK_ASSERT(OneStep, !(step_down && step_up), clk_i, rst_ni)
   `LMK_ASSERT(StepFromPublished, $past(window_end)
-                                 |-> (step_down_q == ({1'b0, hist_q[TOP_BIN]} > $past(upper))),
+                                 |-> (step_down == ({1'b0, hist_q[TOP_BIN]} > $past(upper))),
               clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(GainKnown, gain_o, clk_i, rst_ni)
 
