@@ -36,7 +36,7 @@ Periodic
   A periodic TIC is due on the strobe of that sample, and the next periodic sample then advances by ``tic_period``, whether or not the TIC opens.
   The two low bits of ``tic_first`` and ``tic_period`` are ignored (taken as zero).
   Software must set ``tic_first`` above the sample counter before it sets ``tic_periodic``, because a sample already passed is never due.
-  ``tic_period`` must be at least 40,000 samples. Changes to ``tic_first`` while ``tic_periodic`` is set have no effect, and ``tic_period`` is used as it stands when a periodic TIC is due.
+  ``tic_period`` must be at least 40,000 samples. Changes to ``tic_first`` while ``tic_periodic`` is set have no effect, and ``tic_period`` is used as it stood in the cycle before the due strobe.
 
 Requested
   A ``tic_request`` pulse in a cycle with counter value N sets a requested TIC for T = 4 ceil((N + 8) / 4), the first multiple of 4 that is at least N + 8.
@@ -107,7 +107,7 @@ PPS
 
 While ``pps_enable`` is low ``pps_o`` is low.
 When ``pps_enable`` changes from 0 to 1 the next edge time is loaded from ``pps_time``.
-When the cycle time equals the next edge time, ``pps_o`` rises on the clock edge that ends that cycle, stays high for ``pps_width`` cycles, and the next edge time advances by ``pps_period``.
+When the cycle time equals the next edge time, ``pps_o`` rises on the clock edge that ends that cycle, stays high for ``pps_width`` cycles, and the next edge time advances by ``pps_period`` as it stood in the cycle before.
 With a strobe every second cycle and cycle time E, ``pps_o`` is high in the cycles with cycle times E + 1 to E + ``pps_width``.
 An edge that falls while ``pps_o`` is still high restarts the width count. A width of 0 gives no pulse, but the edge time still advances.
 Software must program ``pps_time`` ahead of the cycle time before it sets ``pps_enable``. An edge time that the cycle time never equals gives no pulse.
