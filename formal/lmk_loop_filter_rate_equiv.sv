@@ -46,5 +46,8 @@ module lmk_loop_filter_rate_equiv
 endmodule
 
 module lmk_loop_filter_rate_bind;
-  bind lmk_loop_filter lmk_loop_filter_rate_equiv u_rate_equiv (.*);
+  bind lmk_loop_filter lmk_loop_filter_rate_equiv u_rate_equiv (
+      .carr_out_q(carr_filter_q),
+      .*
+  );
 endmodule
