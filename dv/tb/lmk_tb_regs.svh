@@ -135,6 +135,14 @@ localparam bit [15:0] R_ATT_PAIR_BASE = lmk_reg_pkg::ATT_PAIR_BASE;
 localparam bit [15:0] R_ATT_PAIR_STRIDE = lmk_reg_pkg::ATT_PAIR_STRIDE;
 localparam bit [15:0] R_ATT_OFFSET = lmk_reg_pkg::ADDR_ATT_OFFSET;
 
+// INERTIAL AIDING
+localparam bit [15:0] R_AID_CTRL = lmk_reg_pkg::ADDR_AID_CTRL;
+localparam bit [15:0] R_AID_STATUS = lmk_reg_pkg::ADDR_AID_STATUS;
+localparam bit [15:0] R_AID_TAKEN = lmk_reg_pkg::ADDR_AID_TAKEN;
+localparam bit [15:0] R_AID_DROP_A = lmk_reg_pkg::ADDR_AID_DROP_A;
+localparam bit [15:0] R_AID_DROP_B = lmk_reg_pkg::ADDR_AID_DROP_B;
+localparam bit [15:0] R_AID_DROP_C = lmk_reg_pkg::ADDR_AID_DROP_C;
+
 // SLOTS
 localparam bit [15:0] R_SLOT_BASE = lmk_reg_pkg::SLOT_BASE;
 localparam bit [15:0] R_SLOT_STRIDE = lmk_reg_pkg::SLOT_STRIDE;

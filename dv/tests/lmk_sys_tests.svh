@@ -25,7 +25,7 @@ endclass
 class lmk_reg_entry;
   bit [15:0] addr;
   string     name;
-  string     access;   // RO, RW, W1C
+  string     access;   // RO, RW, W1C, WC
   bit [31:0] reset;
   bit [31:0] mask;     // RW bits, or W1C bits
   bit        check;    // reset value is fixed
@@ -111,8 +111,8 @@ class lmk_sys_tests;
     add(regs, R_VERSION, "VERSION", "RO", 32'h00010000, 0);
     add(regs, R_FE_CTRL, "FE_CTRL", "RW", 0, 32'h3F);
     add(regs, R_STATUS, "STATUS", "RO", 32'h5, 0);
-    add(regs, R_IRQ_STATUS, "IRQ_STATUS", "W1C", 0, 32'h7FF7F);
-    add(regs, R_IRQ_ENABLE, "IRQ_ENABLE", "RW", 0, 32'h7FF7F);
+    add(regs, R_IRQ_STATUS, "IRQ_STATUS", "W1C", 0, 32'hFFF7F);
+    add(regs, R_IRQ_ENABLE, "IRQ_ENABLE", "RW", 0, 32'hFFF7F);
     add(regs, R_IRQ_LINES, "IRQ_LINES", "RO", 0, 0);
     add(regs, R_STROBE_ERR, "STROBE_ERR", "W1C", 0, 32'hF);
     add(regs, R_CTX_CORRECTED, "CTX_CORRECTED", "RO", 0, 0);
@@ -235,6 +235,12 @@ class lmk_sys_tests;
       add(regs, pair, $sformatf("ATT_PAIR%0d", p), "RW", 0, 32'h80003F3F);
       add(regs, pair + R_ATT_OFFSET, $sformatf("ATT_OFFSET%0d", p), "RW", 0, '1);
     end
+    add(regs, R_AID_CTRL, "AID_CTRL", "RW", 100, 32'hFFFF);
+    add(regs, R_AID_STATUS, "AID_STATUS", "RO", 32'h100, 0);
+    add(regs, R_AID_TAKEN, "AID_TAKEN", "WC", 0, 0);
+    add(regs, R_AID_DROP_A, "AID_DROP_A", "WC", 0, 0);
+    add(regs, R_AID_DROP_B, "AID_DROP_B", "WC", 0, 0);
+    add(regs, R_AID_DROP_C, "AID_DROP_C", "WC", 0, 0);
   endfunction
 
   // Commands, which read as 0
@@ -254,7 +260,7 @@ class lmk_sys_tests;
   // Registers outside the slot windows and the attitude unit's range, and slot STATUS and FLAGS,
   // answer two cycles after the last handshake
   static function bit fixed_time(bit [15:0] addr);
-    if (addr >= R_ATT_CTRL && addr < 16'h1000) return 1'b0;
+    if (addr >= R_ATT_CTRL && addr < R_AID_CTRL) return 1'b0;
     return addr < 16'h1000 || addr >= 16'h2800 || (addr[6:0] == 7'h44 || addr[6:0] == 7'h48);
   endfunction
 
@@ -661,11 +667,15 @@ class lmk_sys_tests;
       check_counting(env, log, counting[k], " after RO write", value);
     end
 
-    // W1C of a clear register stays clear, RW takes its mask
+    // W1C of a clear register stays clear, WC answers OKAY and leaves zero, RW takes its mask
     foreach (regs[k]) begin
       if (regs[k].access == "W1C") begin
         expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
         expect_read(env, regs[k].addr, 0, {regs[k].name, " after W1C of ones"});
+      end
+      if (regs[k].access == "WC") begin
+        expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
+        expect_read(env, regs[k].addr, 0, {regs[k].name, " after a clearing write"});
       end
       if (regs[k].access == "RW" && regs[k].allowed(regs[k].mask)) begin
         expect_write(env, regs[k].addr, '1, RESP_OKAY, regs[k].name);
@@ -1808,12 +1818,15 @@ class lmk_sys_tests;
         lmk_check(env.axil.last_r_cycle >= env.axil.last_ar_cycle + 4,
                   $sformatf("slot %0d loop word %0d answered %0d cycles after AR, before a unit response could arrive",
                             s, w, env.axil.last_r_cycle - env.axil.last_ar_cycle));
-        // Word 7 counts refused commits and clears on any write, so it reads 0 here either way
+        // Word 7 counts refused commits and clears on any write, so it reads 0 here either way.
+        // Bit 0 of word 6 (LOOP_AID ENABLE) is the one writable bit, and is put back after.
         if (w >= 1) begin
+          bit [31:0] writable = (w == 6) ? 32'h1 : 32'h0;
           expect_write(env, addr, ~data, RESP_OKAY, $sformatf("slot %0d read-only loop word %0d", s, w));
           env.axil.read(addr, again, resp);
-          lmk_check(resp == RESP_OKAY && again == data,
+          lmk_check(resp == RESP_OKAY && again == ((data & ~writable) | (~data & writable)),
                     $sformatf("slot %0d loop word %0d reads %h after a write, before %h", s, w, again, data));
+          if (w == 6) expect_write(env, addr, data, RESP_OKAY, $sformatf("slot %0d LOOP_AID back", s));
         end
       end
       for (int w = 0; w < 4; w++) begin

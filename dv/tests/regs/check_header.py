@@ -843,7 +843,8 @@ def check_testbench(chk, params, registers, irq_bits):
         if entry is None:
             continue
         seen.add(addr)
-        access = 'RW' if 'RW' in kinds else ('W1C' if 'W1C' in kinds else 'RO')
+        access = 'RW' if 'RW' in kinds else ('W1C' if 'W1C' in kinds else
+                                              ('WC' if 'WC' in kinds else 'RO'))
         chk.check(kinds - {'WO'} == {access} or access == 'RW' and kinds - {'WO'} <= {'RW', 'RO'},
                   '%s mixes access types %s' % (name, sorted(kinds)))
         chk.check(entry['access'] == access, '%s is %s in the document, %s in the register tests'

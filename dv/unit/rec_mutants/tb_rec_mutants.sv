@@ -27,7 +27,7 @@ module tb_rec_mutants;
 
   // DUT
   logic [TIME_W-1:0] sample_count;
-  logic [       7:0] error_pulse;
+  logic [       8:0] error_pulse;
   rec_cfg_t          cfg;
   rec_status_t       status;
   logic              awvalid;
@@ -136,11 +136,11 @@ module tb_rec_mutants;
     return (word % 2 == 0) ? beat_value[31:0] : beat_value[63:32];
   endfunction
 
-  int unsigned pulses[9];
+  int unsigned pulses[10];
   longint unsigned first_sample;
 
   initial begin
-    int unsigned counted[9];
+    int unsigned counted[10];
     int unsigned records;
     rst_n = 1'b0;
     error_pulse = '0;
@@ -154,15 +154,15 @@ module tb_rec_mutants;
     cfg.enable = 1'b1;
     repeat (20) @(posedge clk);
 
-    // Pulses of three codes, two of them repeated
+    // Pulses of four codes, two of them repeated
     @(negedge clk);
     first_sample = sample_count;
     foreach (pulses[k]) pulses[k] = 0;
     for (int n = 0; n < 6; n++) begin
-      logic [7:0] pattern;
-      pattern = (n < 3) ? 8'b0000_0101 : ((n == 3) ? 8'b1000_0000 : 8'b0000_0001);
+      logic [8:0] pattern;
+      pattern = (n < 3) ? 9'b0_0000_0101 : ((n == 3) ? 9'b1_1000_0000 : 9'b0_0000_0001);
       error_pulse = pattern;
-      for (int k = 0; k < 8; k++) if (pattern[k]) pulses[k + 1]++;
+      for (int k = 0; k < 9; k++) if (pattern[k]) pulses[k + 1]++;
       @(negedge clk);
       error_pulse = '0;
       repeat (3) @(negedge clk);
@@ -190,7 +190,7 @@ module tb_rec_mutants;
       if (beat0[63:32] != 32'(r)) fail($sformatf("record %0d sequence %0d", r, beat0[63:32]));
       if (64'(beat1[47:0]) < first_sample || 64'(beat1[47:0]) > sample_count)
         fail($sformatf("record %0d sample time %0d outside %0d to %0d", r, beat1[47:0], first_sample, sample_count));
-      if (beat1[63:48] < 16'd1 || beat1[63:48] > 16'd8) begin
+      if (beat1[63:48] < 16'd1 || beat1[63:48] > 16'd9) begin
         fail($sformatf("record %0d error code %0d", r, beat1[63:48]));
       end else begin
         if (payload_word(address, 0) == 0) fail($sformatf("record %0d stands for no pulse", r));
@@ -200,7 +200,7 @@ module tb_rec_mutants;
         if (payload_word(address, w) != 0)
           fail($sformatf("record %0d payload word %0d is %h", r, w, payload_word(address, w)));
     end
-    for (int k = 1; k <= 8; k++)
+    for (int k = 1; k <= 9; k++)
       if (counted[k] != pulses[k]) fail($sformatf("code %0d: %0d pulses, records count %0d", k, pulses[k], counted[k]));
 
     $display("tb_rec_mutants: %0d error records checked", records);
