@@ -380,9 +380,6 @@ class lmk_att_tests;
         end
         $display("%s: TIC %0d at input sample %0d:%s", name, k + 1, tic_samples[k], text);
       end
-      if ($test$plusargs("ATT_DIAG"))
-        $display("ATTDIAG GAIN %0d %0d %0d %0d %0d", k + 1, env.tb.fe_gain[0], env.tb.fe_gain[1], env.tb.fe_gain[2],
-                 env.tb.fe_gain[3]);
       if (full && k == 1) env.host.write(R_TIC_PERIOD, 32'd4_000_000);
       if (full && k == 3) begin
         // A request that falls due while this TIC is open is skipped
