@@ -19,8 +19,10 @@ class lmk_lock_tests;
   // every dump. From the dump that shows phase lock (for slot 15 the first dump at the run's
   // length, or a later one if phase lock drops) the reading must come within 2 dB of the truth
   // and stay there for three dumps in a row, the third no later than the 40th dump after phase
-  // lock. The run ends when both slots have done so. Simulated duration about 640 ms at 20 ms, up
-  // to 1.1 s, and about 245 ms at 5 ms, up to 400 ms.
+  // lock. The first dump at the length is not counted, because it has no pair. The run ends when both slots have done so. Simulated duration about 640 ms at 20 ms, up
+  // to 1.1 s, and about 245 ms at 5 ms, up to 400 ms. For a diagnosis, +LOCK_PROMPTS prints every
+  // prompt, +LOCK_OTHER_CN0 sets the C/N0 of slot 14's satellite and +LOCK_GPS_SHIFT the GPS
+  // requantizer shift.
   static task loop_cn0_lock(lmk_env env, string name, int unsigned length);
     localparam int unsigned SLOTS = 2;
     localparam real TRUTH = 45.0;
@@ -44,6 +46,8 @@ class lmk_lock_tests;
     lmk_ctx_pkg::ctx_mode_t mode;
     bit accepted;
     bit prompts = $test$plusargs("LOCK_PROMPTS");
+    int other_cn0;
+    int gps_shift;
 
     sats[0] = bench.add_gps(6, 400.0, 1300.0);
     sats[1] = bench.add_gps(17, 700.0, -900.0);
@@ -51,6 +55,13 @@ class lmk_lock_tests;
       sats[k].cn0 = TRUTH;
       sats[k].azimuth = 0.0;
     end
+    // A diagnosis can weaken the first satellite, so slot 15 runs on the same noise without it
+    if ($value$plusargs("LOCK_OTHER_CN0=%d", other_cn0)) sats[0].cn0 = real'(other_cn0);
+    // The GPS ring holds the noise near 4 LSB rms. The track bench's shift of 11 leaves it near
+    // 16 LSB rms against the ring's -8 to 7 at the generator's gain word, which takes 1 to 2 dB
+    // of the C/N0 under test before the loop sees it.
+    bench.gps_shift = 13;
+    if ($value$plusargs("LOCK_GPS_SHIFT=%d", gps_shift)) bench.gps_shift = gps_shift;
     if (length == 20) long_profile = new(8.0, 3, 1.0, 0.5, 20);
     else long_profile = new(30.0, 3, 2.0, 0.5, length);
     env.max_cycles = 64'(run_ms + 100) * 80_000;
@@ -112,6 +123,8 @@ class lmk_lock_tests;
         if (lock_dump[k] < 0 && entry.phase_lock) lock_dump[k] = long_dumps[k];
         if (lock_dump[k] < 0) continue;
         after = long_dumps[k] - lock_dump[k];
+        // The first dump at the length has no pair, so it still shows the reading from before
+        if (long_dumps[k] == 1) continue;
         reading = real'(entry.cn0) / 256.0;
         if (reading - TRUTH <= 2.0 && TRUTH - reading <= 2.0) in_a_row[k]++;
         else in_a_row[k] = 0;
