@@ -53,6 +53,9 @@ typedef struct {
   longint    df;
   longint    dd;
   int unsigned refused;
+  longint    la;                   // aid added to the last commit
+  bit        af;                   // the last commit carried aid
+  bit        st;                   // stale flag
 } lmk_loop_state_t;
 
 // One processed queue entry, for the tests
@@ -86,6 +89,8 @@ class lmk_model_loop;
   lmk_loop_profile_t profile[8];
   lmk_loop_state_t   state[NUM_SLOT];
   lmk_loop_trace_t   trace[$];
+  lmk_model_aid      aiding;
+  lmk_aid_trace_t    aid_entry;
   int unsigned       lock_lost_pulses;
   int unsigned       refused_commits;
   int unsigned       clone_events;
@@ -103,6 +108,7 @@ class lmk_model_loop;
 
   function new();
     foreach (profile[p]) profile[p] = '{default: 0, pll_k: '{0, 0, 0}, fll_k: '{0, 0}};
+    aiding = new();
     foreach (state[s]) begin
       state[s].lost_sticky = 0;
       state[s].refused = 0;
@@ -213,6 +219,45 @@ class lmk_model_loop;
     return (n >= 1 && n <= 20) ? LT[n - 1] : LT[0];
   endfunction
 
+  // AIDING
+  // The aid of a committing dump, and the integrator change where aiding starts or ends
+  function longint aid_change(lmk_model_dump_t dump, output bit fresh);
+    int s = dump.slot;
+    int b = dump.band;
+    longint value;
+    longint q;
+    longint unsigned read = written;
+    if (aiding.track != null && written > aiding.track.loop_dump_cycles) read = written - aiding.track.loop_dump_cycles;
+    aiding.extrapolate(s, dump.sample_time, dump.set_int_len, read, fresh, value, q);
+    aid_entry = '{default: 0};
+    aid_entry.slot = s;
+    aid_entry.epoch = dump.epoch;
+    aid_entry.read = read;
+    aid_entry.fresh = fresh;
+    aid_entry.aid = value;
+    aid_entry.q = q;
+    aid_entry.af_before = state[s].af;
+    aid_entry.st_before = state[s].st;
+    aid_entry.f_before = state[s].f;
+    if (fresh && !state[s].af) state[s].f = sat(state[s].f - (value <<< (16 + b)), 50);
+    if (!fresh && state[s].af) state[s].f = sat(state[s].f + (state[s].la <<< (16 + b)), 50);
+    aid_entry.f_after = state[s].f;
+    return value;
+  endfunction
+
+  // LA, AF and ST after the dump, and the stale pulse when ST rises
+  function void aid_after(lmk_model_dump_t dump, bit fresh, longint value);
+    int s = dump.slot;
+    bit stale = aiding.enable[s] && !fresh && (state[s].af || state[s].st);
+    aid_entry.stale_rise = stale && !state[s].st;
+    aid_entry.f_end = state[s].f;
+    if (aid_entry.stale_rise) aiding.stale_rises++;
+    state[s].st = stale;
+    state[s].la = value;
+    state[s].af = fresh;
+    aiding.trace.push_back(aid_entry);
+  endfunction
+
   // CLONE EVENT
   function void clone(int source, int target, bit [3:0] gen, bit [31:0] freq_offset);
     lmk_loop_state_t from = state[source];
@@ -222,6 +267,9 @@ class lmk_model_loop;
     state[target].f = sat(from.f + (longint'($signed(freq_offset)) <<< (16 + from.band)), 50);
     state[target].a = from.a;
     state[target].stage = (from.stage == LOOP_EMPTY) ? LOOP_EMPTY : LOOP_CLONED;
+    state[target].la = from.la;
+    state[target].af = from.af;
+    aiding.clone(source, target);
   endfunction
 
   // LOCK DETECTORS AND C/N0
@@ -416,6 +464,8 @@ class lmk_model_loop;
     int unsigned v_before = state[s].v;
     int b = dump.band;
     lmk_loop_profile_t prof = profile[dump.profile];
+    bit fresh = 0;
+    longint aid_value = 0;
 
     rate_a = '0;
     rate_b = '0;
@@ -534,7 +584,12 @@ class lmk_model_loop;
       state[s].w = 0;
       state[s].rc = 0;
       step = ep >>> 4;
-      rc = sat(state[s].f >>> (16 + b), 32);
+      if (!cloned) begin
+        state[s].la = 0;
+        state[s].af = 0;
+      end
+      if (commit) aid_value = aid_change(dump, fresh);
+      rc = sat(sat(state[s].f >>> (16 + b), 32) + aid_value, 32);
       code = code_rules(s, dump.band, dump.fdma, rc, 0, dump.set_int_len, code_step);
       state[s].dp = ep;
       state[s].df = 0;
@@ -563,6 +618,10 @@ class lmk_model_loop;
         df = angle + 16 * state[s].s2;
       end
 
+      // AIDING
+      // The integrator takes the aid where aiding starts or ends, before the filter runs
+      if (commit) aid_value = aid_change(dump, fresh);
+
       // FILTERS
       // The PLL and FLL terms wait for the first step and skip a short dump. F, A, W and RC stay
       // put when software owns the rates.
@@ -588,7 +647,7 @@ class lmk_model_loop;
         state[s].a = sat(state[s].a + t3 + g2, 50);
         state[s].f = sat(state[s].f + p2 + g1 + longint'(n) * state[s].a, 50);
       end
-      rc = sat(state[s].f >>> (16 + b), 32);
+      rc = sat(sat(state[s].f >>> (16 + b), 32) + aid_value, 32);
       if (commit) begin
         longint kd = prof.dll_k;
         state[s].w = sat(state[s].w + ((kd * dd) >>> (18 + b)), 32);
@@ -615,6 +674,7 @@ class lmk_model_loop;
     end
 
     state[s].ps = shp;
+    if (commit) aid_after(dump, fresh, aid_value);
 
     if (!commit) begin
       step = 0;
@@ -673,6 +733,7 @@ class lmk_model_loop;
       3: return 32'(state[s].df);
       4: return 32'(state[s].dd);
       5: return 32'(state[s].k);
+      6: return aiding.word(s, state[s].af, state[s].st);
       7: return 32'(state[s].refused);
       default: return 32'h0;
     endcase

@@ -9,6 +9,7 @@ package lmk_model_pkg;
   `include "lmk_model_rec.svh"
   `include "lmk_model_slot.svh"
   `include "lmk_model_track.svh"
+  `include "lmk_model_aid.svh"
   `include "lmk_model_loop.svh"
   `include "lmk_model_bsync.svh"
   `include "lmk_model_acq.svh"

@@ -8,6 +8,7 @@ class lmk_model_scoreboard;
   int unsigned     allowed_errors[rec_type_e];
   bit              allow_late_errors;
   lmk_model_att    att;                // DIFF records are compared when set
+  lmk_model_aid    aid;                // aiding drop records are counted when set
 
   function new(string name = "track");
     this.name = name;
@@ -55,6 +56,7 @@ class lmk_model_scoreboard;
     lmk_model_rec by_symbols[NUM_SLOT][$];
     lmk_model_rec diff_records[$];
     int unsigned refused_pulses = 0;
+    int unsigned aid_pulses = 0;
 
     // SEQUENCE
     foreach (observed[o]) begin
@@ -88,6 +90,7 @@ class lmk_model_scoreboard;
         end
         REC_ERROR: begin
           if (rec.aux == ERR_COMMIT_REFUSED) refused_pulses += rec.word[0];
+          else if (aid != null && rec.aux == ERR_AID_DROP) aid_pulses += rec.word[0];
           else if (!(allow_late_errors && rec.aux == ERR_LATE_UPDATE))
             report($sformatf("unexpected error record: %s", rec.describe()));
         end
@@ -102,6 +105,9 @@ class lmk_model_scoreboard;
     if (att != null) compare_stream("DIFF", att.expect_diff, diff_records, settle);
     for (int s = 0; s < NUM_SLOT; s++)
       compare_stream($sformatf("slot %0d symbols", s), model.bsync.expect_sym[s], by_symbols[s], settle);
+    if (aid != null && aid_pulses != aid.pulses)
+      report($sformatf("error records report %0d dropped aiding messages, the model %0d", aid_pulses,
+                       aid.pulses));
     if (refused_pulses != model.hw_refused)
       report($sformatf("error records report %0d refused hardware commits, the model %0d",
                        refused_pulses, model.hw_refused));

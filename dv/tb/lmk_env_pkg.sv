@@ -23,5 +23,6 @@ package lmk_env_pkg;
   `include "lmk_host.svh"
   `include "lmk_env.svh"
   `include "lmk_acq_env.svh"
+  `include "lmk_aid_src.svh"
 
 endpackage

@@ -9,6 +9,7 @@ dv/model/lmk_model_pkg.sv
 dv/tb/lmk_dfe_probe.sv
 dv/tests/lmk_tests_pkg.sv
 dv/tb/lmk_snap_probe.sv
+dv/tb/lmk_aid_props.sv
 formal/lmk_rec_check.sv
 formal/lmk_sched_check.sv
 formal/lmk_sched_agent_check.sv

@@ -57,6 +57,10 @@ module tb_top;
     .m_axi_bready_o  (axi_if.bready),
     .m_axi_bid_i     (axi_if.bid),
     .m_axi_bresp_i   (axi_if.bresp),
+    .s_axis_aid_tvalid_i(tb_if.aid_tvalid),
+    .s_axis_aid_tready_o(tb_if.aid_tready),
+    .s_axis_aid_tdata_i (tb_if.aid_tdata),
+    .s_axis_aid_tlast_i (tb_if.aid_tlast),
     .irq_o           (tb_if.irq),
     .pps_o           (tb_if.pps),
     .event_i         (tb_if.events)
@@ -96,6 +100,7 @@ module tb_top;
         end
         else if (name.substr(0, 3) == "acq_") lmk_acq_tests::run(name, env, found);
         else if (name.substr(0, 6) == "target_") lmk_target_tests::run(name, env, found);
+        else if (name.substr(0, 3) == "aid_") lmk_aid_tests::run(name, env, found);
 `endif
       end
       begin

@@ -39,6 +39,7 @@ package lmk_tests_pkg;
   `include "lmk_target_tests.svh"
   `include "lmk_dfe_tests.svh"
   `include "lmk_att_tests.svh"
+  `include "lmk_aid_tests.svh"
 `endif
 
 endpackage
