@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in it, wor
 A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 to R3-3 were found by the tests and kept here because they changed the design.
 The specifications of the loops, bit synchronization, snapshot, search and clone were reviewed in the same way before their tests ran, which added R4-1 to R4-11.
 The cases R5-1 to R5-8 were found by the closed-loop campaigns, the top-level tests and the proofs after every unit ran at the top level, and were kept here because they changed the design or its specification.
-LW-1, LW-4 and LW-5 come from the review of the later features of the plan. LW-1 changed the targets of the notch at 30 dB, LW-4 the notch sections' rule for a blanked sample, and LW-5 the slip test of the attitude unit.
+LW-1 to LW-5 come from the review of the later features of the plan. LW-1 changed the targets of the notch at 30 dB, LW-2 and LW-3 the aiding port's clone and generation rules, LW-4 the notch sections' rule for a blanked sample, and LW-5 the slip test of the attitude unit.
 Each row gives the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as they are run.
 A test of the test list runs alone with ``make test-one TEST=<name>``, a longer run is named with its make target, and a proof is named with ``make formal`` and its harness.
@@ -213,7 +213,17 @@ A test of the test list runs alone with ``make test-one TEST=<name>``, a longer 
      - A CW tone 30 dB above the input noise, held at full scale by the AGC: the 4-bit quantization error of the tone (a comb of harmonics that folds across the band) is three times the thermal noise, so the floor rises about 6 dB before any notch loss and a 3 dB loss target could not be met.
      - high
      - At 30 dB the targets are the attenuation at the tone and a C/N0 loss within 1 dB of a floating-point notch fed the same quantized input. The 3 dB loss target applies at 20 dB.
-     - track_dfe_tone30 (engaged and 30 dB at the tone within 1 ms, loss against the floating-point notch of py_notch on the same input), track_dfe_tone20 (known issue: 4.1 dB in the GPS band, where the floating-point notch loses the same)
+     - track_dfe_tone30 (engaged and 30 dB at the tone within 1 ms, loss against the floating-point notch of py_notch on the same input), track_dfe_tone20 (2.35 dB in the GPS band once software sets the AGC's tone setting at the engage), track_dfe_tone20_default (4.1 dB at a 10 % target with a dead band of 7, where the gain toggles every window)
+   * - LW-2
+     - A clone of an aided GPS slot (aid 8 kHz, integrator at a 1.5 Hz residual) copied only the integrators, so the target's first update committed 1.5 Hz, a step of 8 kHz, and it did not lock within 20 ms.
+     - high
+     - A clone copies the source's aiding record, enable flag, LA and AF with the integrators, the copied record belongs to the target's new generation, and messages for an armed slot are taken.
+     - aid_clone_roll (clone of an aided slot during the 4 rpm roll, phase lock within 20 ms of the target's start, every record equal to the model's, the target's first commit aided)
+   * - LW-3
+     - Slot 5, aided on G03, is disabled and armed again on G17. Ten queued G03 messages for slot 5 then pass every check and steer G17 5 kHz off.
+     - high
+     - An 8-bit aiding generation per slot advances at an arm, a clone onto the slot and the end of a run, every message carries it, and a message of another generation is dropped and counted. The arm makes the slot's record invalid.
+     - aid_rearm (ten messages of the old satellite with the old generation and two with the idle one after the arm, all GEN drops, three IDLE drops while disabled, no aid on the new generation until its own messages, every record equal to the model's)
    * - LW-4
      - Blanking ahead of the notch: a section fed zeros on blanked samples rings out the tone at each pulse edge, so a tone notched to 30 dB is suppressed by only about 18 dB under a 10 % pulse train.
      - medium
