@@ -11,7 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-RTL_TESTS = ("unit_", "sys_", "track_", "loop_", "acq_", "target_")
+RTL_TESTS = ("unit_", "sys_", "track_", "loop_", "acq_", "target_", "aid_")
 # Package functions get no coverage points from Verilator, so only files holding a module must show up
 MODULE = re.compile(r"^\s*module\b", re.MULTILINE)
 

@@ -17,7 +17,7 @@ TABLE = os.path.join("dv", "mutants", "table.csv")
 WAIVERS = os.path.join("dv", "mutants", "waivers.csv")
 EQUIVALENT = os.path.join("dv", "mutants", "equivalent.csv")
 TEST_LIST = os.path.join("dv", "tests", "tests.txt")
-UNITS = ["dfe", "sched", "corr", "cgen", "tbase", "rec", "csr", "loop", "bsync", "snap", "acq", "att"]
+UNITS = ["dfe", "sched", "corr", "cgen", "tbase", "rec", "csr", "loop", "bsync", "snap", "acq", "att", "aid"]
 TOTAL = 30
 MINIMUM_SHARE = 2
 SEED = "limerick-mutants-1"
@@ -324,6 +324,8 @@ TEST_BY_FILE = {
     "lmk_csr.sv": "sys_reg_rw_random",
     "lmk_csr_regs.sv": "sys_reg_rw_random",
     "lmk_csr_irq.sv": "sys_irq_coalesce",
+    "lmk_aid.sv": "aid_drops",
+    "lmk_aid_fifo.sv": "aid_full_rate",
 }
 
 

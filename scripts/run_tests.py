@@ -14,7 +14,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD = os.environ.get("LMK_BUILD") or os.path.join(ROOT, "build", "test")
 COVERAGE = os.path.join(BUILD, "coverage")
-TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_", "target_")
+TOP_PREFIXES = ("sys_", "track_", "loop_", "acq_", "target_", "aid_")
 # Verilator's default -Os keeps the compiler on the top's largest generated file for over half an
 # hour with coverage on, where -O1 builds the whole top in about three minutes.
 VERILATOR_FLAGS = [
@@ -38,6 +38,7 @@ UNIT_BENCHES = {
     "unit_loop_mutants": ("dv/unit/loop_mutants/loop_mutants.f", "tb_loop_mutants"),
     "unit_rec_mutants": ("dv/unit/rec_mutants/rec_mutants.f", "tb_rec_mutants"),
     "unit_att": ("dv/unit/att/att.f", "tb_att"),
+    "unit_aid": ("dv/unit/aid/aid.f", "tb_aid"),
 }
 # The top's build and the tests with a limit of an hour or more are the longest chains of the run,
 # so the other tests and the unit benches' builds run this much below them and take what they leave.
