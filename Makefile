@@ -32,7 +32,7 @@ coverage:
 formal:
 	bash scripts/formal.sh
 
-SYNTH_UNITS := dfe cgen tbase rec sched corr csr loop bsync snap acq att
+SYNTH_UNITS := dfe cgen tbase rec sched corr csr loop bsync snap acq att aid
 SYNTH_DIR   := $(or $(LMK_BUILD),build)/synth
 SYNTH_TOP   := $(SYNTH_DIR)/lmk_top
 EVENT_UNITS := tbase
@@ -99,7 +99,7 @@ acq-targets:
 # The campaigns run LMK_JOBS at a time, the shortest first.
 LOOP_BUILD := $(or $(LMK_BUILD),build/test)
 LOOP_UNIT_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
-LOOP_CAMPAIGNS := queue sigma pullin cn0 noise probe share loss slip step noiseless
+LOOP_CAMPAIGNS := queue sigma change pullin cn0 noise probe share loss slip step noiseless aided
 LOOP_JOBS := $(or $(LMK_JOBS),1)
 
 .PHONY: loop-targets
@@ -255,7 +255,8 @@ pnr-top-eq:
 	  cp syn/lmk_top.sdc $(PNR_TOP_EQ)/lmk_top.sdc && \
 	  EQCHECK_BOXES='$(PNR_TOP_BOXES)' $(abspath $(EQCHECK_SCRIPT)) --prepare $(PNR_TOP_EQ) lmk_top && \
 	  EQCHECK_BOXES='$(PNR_TOP_BOXES)' $(abspath $(EQCHECK_SCRIPT)) \
-	    --routed $(call PNR_TOP_OUT,results)/6_final.v $(PNR_TOP_EQ) lmk_top | tee $(PNR_TOP_WORK)/lmk_top.eq
+	    --routed $(call PNR_TOP_OUT,results)/6_final.v $(PNR_TOP_EQ) lmk_top > $(PNR_TOP_WORK)/lmk_top.eq; \
+	  status=$$?; cat $(PNR_TOP_WORK)/lmk_top.eq; exit $$status
 
 # GATE LEVEL
 # The routed top with the routed units, and the netlist of make synth-top, from unknown values with

@@ -8,6 +8,8 @@ rtl/loop/lmk_loop_front.sv
 rtl/loop/lmk_loop_lock.sv
 rtl/loop/lmk_loop_filter.sv
 rtl/loop/lmk_loop_disc.sv
+rtl/loop/lmk_loop_aid.sv
+rtl/loop/lmk_loop_record.sv
 rtl/loop/lmk_loop_core.sv
 rtl/loop/lmk_loop.sv
 +incdir+dv/model

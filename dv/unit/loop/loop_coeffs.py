@@ -121,6 +121,7 @@ def main():
     examples = [
         ("pull-in", 2, 15.0, 10.0, 4.0, 1, 4, 26.0, 100),
         ("dynamic", 3, 30.0, 2.0, 0.5, 5, 4, 26.0, 500),
+        ("aided", 3, 5.0, 0.0, 0.5, 10, 4, 26.0, 500),
     ]
     for name, order, pll_bn, fll_bn, dll_bn, int_len, spacing, lock_db, loss_ms in examples:
         kappa, phi, regs, radius, dll_radius = profile(order, pll_bn, fll_bn, dll_bn, int_len, spacing,

@@ -26,6 +26,13 @@
   logic         overflow;
   logic [NUM_SLOT-1:0] slot_lock;
 
+  // Aiding drain port, idle unless a bench drives it
+  aid_wr_t                            aid_wr = '0;
+  logic                               aid_wr_ready;
+  logic [NUM_SLOT-1:0][AID_GEN_W-1:0] aid_gen = '0;
+  aid_cfg_t                           aid_cfg = '{max_age: 16'd100};
+  logic                               aid_stale;
+
   lmk_loop dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -42,7 +49,12 @@
       .init_done_o    (init_done),
       .lock_lost_o    (lock_lost),
       .overflow_o     (overflow),
-      .slot_lock_o    (slot_lock)
+      .slot_lock_o    (slot_lock),
+      .aid_wr_i       (aid_wr),
+      .aid_wr_ready_o (aid_wr_ready),
+      .aid_gen_i      (aid_gen),
+      .aid_cfg_i      (aid_cfg),
+      .aid_stale_o    (aid_stale)
   );
 
   // SCHEDULER'S COMMIT ANSWER

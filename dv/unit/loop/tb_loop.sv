@@ -1715,6 +1715,8 @@ module tb_loop;
     $display("reset in traffic: queue emptied, state cleared");
   endtask
 
+  `include "loop/loop_aid_tests.svh"
+
   initial begin
     set_profiles();
     model_profiles();
@@ -1740,6 +1742,7 @@ module tb_loop;
     test_step();
     test_overflow();
     test_reset_in_traffic();
+    test_aid();
     $display("model: %0d commits and %0d window reads compared", model_commits, model_checks);
     if (model_commits == 0 || model_checks == 0) fail("nothing compared with the model");
     if (errors == 0) $display("TEST PASSED: unit_loop");

@@ -393,6 +393,7 @@ module tb_loop_closed;
         res.held = last_word[0] && last_word[1];
       end
 
+      aid_block(sig, slot, b, t);
       sig.block(b, samples);
       dumps.delete();
       model.load(rc.band, b, samples);
@@ -680,6 +681,8 @@ module tb_loop_closed;
   function automatic bit want_long(string name);
     return only == name || (full && only == "");
   endfunction
+
+  `include "loop_closed/loop_aided.svh"
 
   initial begin
     run_cfg_t    rc;
@@ -1132,6 +1135,9 @@ module tb_loop_closed;
           fail($sformatf("%s mean reading after the length change %.1f dB-Hz", system_name(band_e'(sys)), sum / seeds));
       end
     end
+
+    // AIDED 10 G STEP AT 30 DB-HZ
+    if (want("aided")) run_aided();
 
     // QUEUE AND CYCLES PER DUMP
     if (want("queue")) run_queue(full ? 100 : 20, seed0);
