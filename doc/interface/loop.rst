@@ -66,13 +66,30 @@ Ports
      - out
      - logic [47:0]
      - bit s is the phase-lock flag of slot s as its state was last written (below)
+   * - ``aid_wr_i``, ``aid_wr_ready_o``
+     - in, out
+     - ``aid_wr_t``, logic
+     - drain port of the aiding intake, one message per transfer, valid held until ready
+   * - ``aid_gen_i``
+     - in
+     - logic [47:0][7:0]
+     - present aiding generation of each slot
+   * - ``aid_cfg_i``
+     - in
+     - ``aid_cfg_t``
+     - MAX_AGE of AID_CTRL
+   * - ``aid_stale_o``
+     - out
+     - logic
+     - one-cycle pulse when a slot's stale flag ST rises, interrupt bit 19 (AID_STALE)
 
 Queue
 -----
 
 Every dump transferred on the bus is written into the queue, whatever its slot, kind or ``rate_hw`` bit, in the cycle of the transfer.
 The queue never holds the bus and has no ready.
-It keeps the slot, kind, generation, band, epoch, ``int_len``, ``profile``, the flags ``partial_valid``, ``short_int`` and ``invalid``, both rates, the setting fields ``rate_hw``, ``fdma`` and ``int_len``, and the low 28 bits of every total and partial.
+It keeps the slot, kind, generation, band, epoch, bits 47 to 0 of ``sample_time``, ``int_len``, ``profile``, the flags ``partial_valid``, ``short_int`` and ``invalid``, both rates, the setting fields ``rate_hw``, ``fdma`` and ``int_len``, and the low 28 bits of every total and partial.
+A status dump needs neither ``short_int`` nor ``invalid`` and an invalid dump does not need ``short_int``, so the kind and these two flags are kept in one 2-bit field.
 The engine's totals stay below 2^26 in magnitude, so the 28 bits lose nothing.
 
 .. list-table::
@@ -83,7 +100,7 @@ The engine's totals stay below 2^26 in magnitude, so the 28 bits lose nothing.
    * - Depth
      - 256 dumps (the smallest depth of the two-port SRAM macro)
    * - Entry
-     - 465 bits in one two-port RAM row
+     - 512 bits in one two-port RAM row
    * - Write
      - in the cycle of the transfer
    * - Drop
@@ -225,6 +242,16 @@ Per-slot state
    * - DP, DF, DD
      - 26, 22, 17
      - last PLL, FLL and DLL discriminators
+   * - LA
+     - 32, signed
+     - aid added to the last commit, 2^-32 cycle per band sample
+   * - AF, ST
+     - 1, 1
+     - the last commit carried aid, stale flag
+
+LA, AF and ST follow the rules of the inertial aiding section.
+Each slot's aiding record (RF, RR, RT, RG and RW) and its ENABLE flag are kept beside the state, in a RAM and in flops that only the drain port, a clone event and the clear after reset write, so a dump's write-back never touches them.
+The clear after reset writes zero into every record, and reset clears RG, RW and ENABLE.
 
 The unit in ``F`` is the GPS band sample (10 Msps), so one set of coefficients serves both bands.
 The NCO rate of a GLONASS slot (20 Msps) is half of it.
@@ -241,6 +268,8 @@ A slot's bit is therefore cleared by a clone event onto it, by its initializing 
 A clone event copies the source's F and A to the target and adds the offset, F_target = sat_50(F_source + (freq_offset << (16 + b))), with the source's band.
 Because A is kept per ms it needs no change when the target's integration length differs from the source's.
 The target's other fields are cleared, its generation becomes the event's generation and its stage CLONED, or EMPTY if the source's stage is EMPTY.
+The event also copies the source's LA and AF into the target's state, and its aiding record and ENABLE as the inertial aiding section states, so ST of the target is clear.
+The source's state, record and flags are read in the first cycle of the event and the target's are written in its third.
 The target's first dump (generation equal, stage CLONED) then initializes from these integrators.
 
 Split-bit combining
@@ -353,13 +382,13 @@ With k1 to k3 the profile's PLL_K, f1 and f2 its FLL_K and kd its DLL_K, all uns
    * - g1
      - (f1 DF) >>> 16 if FLL is set and the hand-off (above) does not apply, else 0
    * - F
-     - sat_50(F + ((k2 eU) >>> 16) + g1 + n A), with the new A
+     - sat_50(F + ((k2 eU) >>> 16) + g1 + n A), with the new A, on F as the aiding rules leave it
    * - s
      - sat_16((k1 eU) >>> 28), the carrier step, 2^-16 cycle
    * - carrier rate
-     - rc = sat_32(F >>> (16 + b))
+     - rc = sat_32(sat_32(F >>> (16 + b)) + aid), with aid from the inertial aiding section (0 on a dump that computes none)
    * - aiding
-     - a = (AID (rc - R0)) >>> 24, in 2^-48 chip per band sample
+     - a = (AID (rc - R0)) >>> 24, in 2^-48 chip per band sample, on the aided rc
    * - DLL term
      - t = (kd DD) >>> (8 + b), same unit
    * - DLL integrator
@@ -433,33 +462,43 @@ The script ``dv/unit/loop/loop_coeffs.py`` evaluates these formulas and checks t
    * - Profile
      - Pull-in
      - Dynamic
+     - Aided
    * - Integration
      - 1 ms
      - 5 ms, bit-aligned
+     - 10 ms, bit-aligned
    * - LOOP_CTRL
      - order 2, FLL, no ambiguity count (0x0A)
      - order 3, FLL, ambiguity count (0x0F)
+     - order 3, no FLL, ambiguity count (0x07)
    * - Bandwidths PLL, FLL, DLL
      - 15, 10, 4 Hz
      - 30, 2, 0.5 Hz
+     - 5, none, 0.5 Hz
    * - PLL_K1, K2, K3
      - 762921, 942405, 0
      - 4658893, 11457992, 101799
+     - 2092615, 993833, 1563
    * - FLL order, FLL_K1, K2
      - first, 64949878, 0
      - second, 10687488, 16888
+     - none, 0, 0
    * - DLL_K1 (spacing 4, 1/2 chip)
      - 879609
      - 109951
+     - 109951
    * - LOCK THRESHOLD
+     - 6656 (26 dB-Hz)
      - 6656 (26 dB-Hz)
      - 6656 (26 dB-Hz)
    * - LOSS_TIME
      - 100 ms
      - 500 ms
+     - 500 ms
    * - Largest closed-loop root, carrier and code
      - 0.9570, 0.99896
      - 0.9496, 0.99890
+     - 0.9531, 0.99897
 
 The pull-in profile must take a slot armed from a search result into phase and power lock.
 Its pull-in range is a carrier offset of at least half a search bin (250 Hz), either sign, together with a code offset of half a chip, at 35 dB-Hz and above.
@@ -467,6 +506,16 @@ Its pull-in time is 800 ms: by then the slot has phase and power lock, and from 
 The FLL's extended range at 1 ms covers the carrier offset, and the DLL's discriminator is linear over the half chip.
 The DLL at 4 Hz takes most of the time, because the prompt is halved at half a chip and phase lock needs it near full.
 The pull-in campaign of ``make loop-targets`` measures both from 250 Hz and 300 Hz.
+
+The aided profile is meant for a slot whose aiding is enabled and fresh, so its PLL tracks only what the aiding leaves, and it is sized for a slot at 30 dB-Hz through a 10 g step with aiding of 1 Hz rms error and 10 ms latency:
+
+* The aiding carries the step's Doppler and its rate, so the loop sees the step only for the latency, when the missing rate (515 Hz/s on GPS L1) builds a frequency error of about 5 Hz, or 0.03 cycle of phase, before the next message removes it.
+* A message error of 1 Hz rms that changes from commit to commit adds a random walk of 0.01 cycle rms per 10 ms integration, which a 5 Hz loop holds to about 0.02 cycle rms.
+* The thermal jitter of a 5 Hz Costas loop at 30 dB-Hz is about 0.012 cycle rms at 10 ms, where C/N0 T is 10, against about 0.03 cycle for the dynamic profile at 5 ms, so the PLL stays far inside its quarter cycle with the ambiguity count keeping the cycle.
+* The FLL is left off, because at 30 dB-Hz its noise would exceed what the aiding leaves for it, and the third-order PLL already removes a constant error of the aiding's rate.
+* 10 ms is bit-aligned on GPS and on the GLONASS meander, and halves the Costas squaring loss against 5 ms at 30 dB-Hz.
+
+A slot whose aiding goes stale keeps the last aided rate in F, and the narrow PLL then has only its own third order against the dynamics, so an aided slot that may lose its aiding for long should be moved to the dynamic profile.
 
 Commit
 ------
@@ -501,7 +550,7 @@ First dump and the stages
 
 The dump that initializes a slot (stage EMPTY, a newer generation or the clone's first dump) does the following, and nothing else.
 
-* F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A.
+* F = R << (16 + b) with R the dump's carrier rate and A = 0, or the cloned F and A, and then the aiding rules on this F.
 * C0 and R0 take the dump's code and carrier rates.
 * PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step (ep from V(PN.I << 2, PN.Q << 2) as in the PLL rule).
 * The averages, V, HS, CN0, PH, G, PM, the lock flags and the timer are set as the lock-detector rules state, NL = 0, and the stage becomes PRIME.
@@ -736,10 +785,10 @@ Words 8 to 15 answer with an error. A read or write of words 0 to 7 never does, 
      - 5:0
      - ambiguity count K, signed
    * - 6
-     - 
-     - RO
-     - 
-     - zero
+     - LOOP_AID
+     - RW, RO
+     - 0, 1, 2, 3, 15:8
+     - ENABLE (write), VALID, APPLIED, STALE and the aiding generation, as the inertial aiding section gives them
    * - 7
      - LOOP_REFUSED
      - RO, WC
@@ -770,8 +819,14 @@ A model can use the two quantities below, which are exact.
    * - LOOP_COMMIT_CYCLES
      - 74
      - from the cycle of a dump's transfer to the first cycle in which its commit is offered, for a unit that is idle with no commit outstanding and no clone event held
+   * - AID_DRAIN_WAIT
+     - 1
+     - the most cycles in a row with ``aid_wr_ready_o`` low after the clear, while no dump waits in its last cycle for a commit response
 
 Every output port is driven by a register.
+The aiding takes its two products in cycles of the shared multiplier that the schedule left free, so it adds no cycle and both quantities are as they were without it.
+The drain port's ready is low in exactly the cycles in which slot window requests wait, that is while the state RAM is read or written for a dump, a clone event or the clear after reset, and while a dump waits in its last cycle for a commit response.
+A dump reads the state in the cycle after its queue pop and writes it back in its last cycle, and a clone event reads the source in its first cycle and writes the target in its third, so outside the clear these cycles never follow one another and a message waits at most AID_DRAIN_WAIT cycles, plus the wait of a dump for its commit response.
 Dumps are served back to back. With the queue never empty, ready high and every response within 72 cycles, the k-th dump after the first offers its commit LOOP_COMMIT_CYCLES + k LOOP_DUMP_CYCLES cycles after the first dump's transfer.
 A dump that commits and reaches its last cycle while the previous commit is still offered or waits for its response stays in its last cycle until the cycle after the response, and its time grows by those cycles.
 A dump that makes no commit (a software slot, a status, invalid or short dump, or a discarded dump) always takes LOOP_DUMP_CYCLES cycles.
