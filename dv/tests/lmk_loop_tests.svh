@@ -740,9 +740,10 @@ class lmk_loop_tests;
 
   // DR-8: 1 MS AT 35 DB-HZ
   // A GPS slot at 1 ms and 35 dB-Hz runs on a third-order profile for 1 ms with the ambiguity
-  // count on. The count must stay at zero because the integration is shorter than 4 ms, and at
-  // every TIC the slot must hold its carrier rate within 25 Hz and its transmission time within
-  // 300 ns of the truth. Simulated duration is the given length.
+  // count on. The satellite faces the slot's antenna, which then passes the full 35 dB-Hz. The
+  // count must stay at zero because the integration is shorter than 4 ms, and at every TIC the
+  // slot must hold its carrier rate within 25 Hz and its transmission time within 300 ns of the
+  // truth. Simulated duration is the given length.
   static task loop_low_cn0(lmk_env env, string name, int unsigned length_ms);
     lmk_loop_bench bench = new(env, name);
     lmk_model_rec observed[$];
@@ -756,6 +757,7 @@ class lmk_loop_tests;
 
     sat = bench.add_gps(4, 222.0, 600.0);
     sat.cn0 = 35.0;
+    sat.azimuth = 0.0;
     env.max_cycles = 64'(length_ms + 6) * 80_000;
     bench.setup();
     bench.standard_profiles();
