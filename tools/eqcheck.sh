@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Usage: tools/eqcheck.sh [--prepare | --routed NETLIST] OUTDIR UNIT.. (OUTDIR holds UNIT.f and UNIT.sdc)
-# EQCHECK_BOXES names modules that both sides keep as black boxes, compared at their pins.
+# EQUIV_BOXES names modules that both sides keep as black boxes, compared at their pins.
 # --prepare synthesizes and writes the reference without a check, for a layout to start from.
 # --routed checks NETLIST, in which {unit} stands for the unit, against the prepared reference.
 set -u
@@ -18,12 +18,12 @@ fi
 out_root=$1
 shift
 
-threads=${EQCHECK_THREADS:-4}
-wall=${EQCHECK_WALL_S:-2400}
+threads=${EQUIV_THREADS:-4}
+wall=${EQUIV_WALL_S:-2400}
 defines=${SYNTH_DEFINES-LMK_SRAM_MACROS}
 dont_use=${SYNTH_DONT_USE-sg13g2_sighold sg13g2_lgcp_1 sg13g2_slgcp_1 sg13g2_dfrbp_2}
 corner=${SYNTH_CORNER:-slow_1p08V_125C}
-boxes=${EQCHECK_BOXES-}
+boxes=${EQUIV_BOXES-}
 pdk=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
 std_lib=$pdk/sg13g2_stdcell/lib/sg13g2_stdcell_$corner.lib
 tech_lef=$pdk/sg13g2_stdcell/lef/sg13g2_tech.lef

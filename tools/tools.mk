@@ -15,4 +15,4 @@ SYNTH_SCRIPT := tools/synth.sh
 TOOL_NAMES := poppy gatesyn
 
 # EQUIVALENCE CHECK
-EQCHECK_SCRIPT := tools/eqcheck.sh
+EQUIV_SCRIPT := tools/eqcheck.sh
