@@ -126,23 +126,23 @@ test-full:
 # EQUIVALENCE
 # Each unit's synthesized netlist against its RTL, unit by unit and outside CI. Only a proof passes,
 # and a unit left undecided or out of time counts as unproved.
-EQCHECK_DIR   := build/formal/eqcheck
-EQCHECK_UNITS := $(SYNTH_UNITS)
+EQUIV_DIR   := build/formal/equiv
+EQUIV_UNITS := $(SYNTH_UNITS)
 
-.PHONY: eqcheck
+.PHONY: equiv
 
-eqcheck:
-	@mkdir -p $(EQCHECK_DIR)
-	@for unit in $(EQCHECK_UNITS); do \
+equiv:
+	@mkdir -p $(EQUIV_DIR)
+	@for unit in $(EQUIV_UNITS); do \
 	  { echo '-f $(PKG_F)'; ls rtl/$$unit/*_pkg.sv 2>/dev/null; ls rtl/$$unit/*.sv | grep -v '_pkg\.sv$$'; } \
-	    > $(EQCHECK_DIR)/lmk_$$unit.f; \
+	    > $(EQUIV_DIR)/lmk_$$unit.f; \
 	  case " $(EVENT_UNITS) " in \
-	    *" $$unit "*) cp syn/lmk_unit.sdc $(EQCHECK_DIR)/lmk_$$unit.sdc ;; \
-	    *) sed -e '/event_i/d' syn/lmk_unit.sdc > $(EQCHECK_DIR)/lmk_$$unit.sdc ;; \
+	    *" $$unit "*) cp syn/lmk_unit.sdc $(EQUIV_DIR)/lmk_$$unit.sdc ;; \
+	    *) sed -e '/event_i/d' syn/lmk_unit.sdc > $(EQUIV_DIR)/lmk_$$unit.sdc ;; \
 	  esac; \
 	done
-	$(EQCHECK_SCRIPT) $(EQCHECK_DIR) $(addprefix lmk_,$(EQCHECK_UNITS)) > $(EQCHECK_DIR)/summary.txt; \
-	  status=$$?; cat $(EQCHECK_DIR)/summary.txt; exit $$status
+	$(EQUIV_SCRIPT) $(EQUIV_DIR) $(addprefix lmk_,$(EQUIV_UNITS)) > $(EQUIV_DIR)/summary.txt; \
+	  status=$$?; cat $(EQUIV_DIR)/summary.txt; exit $$status
 
 # LAYOUT
 # The layout of lmk_top on IHP SG13G2 with the stock flow, outside CI: every unit laid out alone
@@ -165,7 +165,7 @@ PNR_LIMITS         := bash syn/pnr/run_flow.sh
 PNR_UNITS     ?= cgen tbase snap rec csr dfe corr loop bsync acq sched att
 PNR_COMMIT    ?= HEAD
 PNR_UNIT_WORK  = $(PNR_BUILD)/unit
-PNR_UNIT_EQ    = $(PNR_UNIT_WORK)/eqcheck
+PNR_UNIT_EQ    = $(PNR_UNIT_WORK)/equiv
 PNR_UNIT_OUT   = $(PNR_UNIT_WORK)/$(1)/ihp-sg13g2/lmk_$(2)/base
 
 .PHONY: pnr-unit pnr-units pnr-unit-report
@@ -180,7 +180,7 @@ pnr-unit:
 	  { echo '-f $(PKG_F)'; ls rtl/$(UNIT)/*_pkg.sv 2>/dev/null; ls rtl/$(UNIT)/*.sv | grep -v '_pkg\.sv$$'; } \
 	    > $(PNR_UNIT_EQ)/lmk_$(UNIT).f && \
 	  sed -e '$(if $(filter $(UNIT),$(EVENT_UNITS)),,/event_i/d)' syn/lmk_unit.sdc > $(PNR_UNIT_EQ)/lmk_$(UNIT).sdc && \
-	  $(abspath $(EQCHECK_SCRIPT)) --prepare $(PNR_UNIT_EQ) lmk_$(UNIT)
+	  $(abspath $(EQUIV_SCRIPT)) --prepare $(PNR_UNIT_EQ) lmk_$(UNIT)
 	$(PNR_LIMITS) $(PNR_UNIT_WORK)/lmk_$(UNIT).log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) \
 	  WORK_HOME=$(PNR_UNIT_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/unit/config.mk) \
 	  LMK_UNIT=$(UNIT) LMK_UNIT_NETLIST=$(PNR_UNIT_EQ)/lmk_$(UNIT)/in/lmk_$(UNIT).v finish generate_abstract
@@ -190,7 +190,7 @@ pnr-unit:
 	  LMK_UNIT=$(UNIT) LMK_UNIT_NETLIST=$(PNR_UNIT_EQ)/lmk_$(UNIT)/in/lmk_$(UNIT).v CORNERS='slow typ' do-generate_abstract \
 	  > $(PNR_UNIT_WORK)/lmk_$(UNIT)_typ.log 2>&1
 	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
-	  $(abspath $(EQCHECK_SCRIPT)) --routed $(PNR_UNIT_WORK)/results/ihp-sg13g2/{unit}/base/6_final.v $(PNR_UNIT_EQ) lmk_$(UNIT) \
+	  $(abspath $(EQUIV_SCRIPT)) --routed $(PNR_UNIT_WORK)/results/ihp-sg13g2/{unit}/base/6_final.v $(PNR_UNIT_EQ) lmk_$(UNIT) \
 	  | tee $(PNR_UNIT_WORK)/lmk_$(UNIT).eq
 	$(MAKE) --no-print-directory pnr-unit-report PNR_UNITS=$(UNIT)
 
@@ -241,7 +241,7 @@ pnr-top-report:
 # The top's routed netlist against the RTL that make synth-top read, with every unit a black box on
 # both sides. The engine's parameter is taken out of a copy of the top, because only the engine's
 # assertions read it and a block takes none.
-PNR_TOP_EQ    = $(PNR_TOP_WORK)/eqcheck
+PNR_TOP_EQ    = $(PNR_TOP_WORK)/equiv
 PNR_TOP_BOXES = $(addprefix lmk_,$(PNR_UNITS))
 
 .PHONY: pnr-top-eq
@@ -253,8 +253,8 @@ pnr-top-eq:
 	  perl -0pi -e 's/lmk_corr\s*#\(\s*\.ENGINE\(e\)\s*\)/lmk_corr/' rtl/top/lmk_top.sv && \
 	  cp $(TOP_F) $(PNR_TOP_EQ)/lmk_top.f && \
 	  cp syn/lmk_top.sdc $(PNR_TOP_EQ)/lmk_top.sdc && \
-	  EQCHECK_BOXES='$(PNR_TOP_BOXES)' $(abspath $(EQCHECK_SCRIPT)) --prepare $(PNR_TOP_EQ) lmk_top && \
-	  EQCHECK_BOXES='$(PNR_TOP_BOXES)' $(abspath $(EQCHECK_SCRIPT)) \
+	  EQUIV_BOXES='$(PNR_TOP_BOXES)' $(abspath $(EQUIV_SCRIPT)) --prepare $(PNR_TOP_EQ) lmk_top && \
+	  EQUIV_BOXES='$(PNR_TOP_BOXES)' $(abspath $(EQUIV_SCRIPT)) \
 	    --routed $(call PNR_TOP_OUT,results)/6_final.v $(PNR_TOP_EQ) lmk_top > $(PNR_TOP_WORK)/lmk_top.eq; \
 	  status=$$?; cat $(PNR_TOP_WORK)/lmk_top.eq; exit $$status
 

@@ -120,7 +120,7 @@ def unit_row(work, unit, corners, design=None):
     row["peak MiB"] = usage["peak_resident_mib"]
 
     # Only a proof of the routed netlist passes.
-    result_path = work / "eqcheck" / design / "result_routed"
+    result_path = work / "equiv" / design / "result_routed"
     equivalence = read(result_path).split()
     if not equivalence:
         raise ReportError(f"{result_path}: empty")
