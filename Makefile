@@ -162,7 +162,7 @@ PNR_LIMITS         := bash syn/pnr/run_flow.sh
 # PNR_UNITS and one flow at a time. The RTL of PNR_COMMIT is exported first, so that uncommitted
 # edits never reach a layout. The layout starts from the netlist of the unit's equivalence check,
 # and its routed netlist is then proved against the same reference.
-PNR_UNITS     ?= cgen tbase snap rec csr dfe corr loop bsync acq sched att
+PNR_UNITS     ?= cgen tbase snap rec csr dfe corr loop bsync acq sched att aid
 PNR_COMMIT    ?= HEAD
 PNR_UNIT_WORK  = $(PNR_BUILD)/unit
 PNR_UNIT_EQ    = $(PNR_UNIT_WORK)/equiv

@@ -1,10 +1,10 @@
 # BLOCK PLACEMENT
 # Every block is placed here from its size, so the macro placer finds none left to place. Left to
-# itself it had not placed the 26 blocks when the run was stopped. The engines ring the scheduler in the lower
-# left, the register file, the time base and the code generator stand in a column beside them, and
-# the loop and the bit synchronizer in the right column. The front ends take the row above, and the
-# snapshot, the search, the attitude unit and the record writer the top row. The space the blocks
-# leave is shared out evenly between the channels.
+# itself it had not placed the 26 blocks when the run was stopped. The engines ring the scheduler
+# in the lower left, the register file, the time base, the code generator and the aiding intake
+# stand in a column beside them, and the loop and the bit synchronizer in the right column. The
+# front ends take the row above, and the snapshot, the search, the attitude unit and the record
+# writer the top row. The space the blocks leave is shared out evenly between the channels.
 
 # The flow may source this file inside a procedure, and the procedures below read these.
 global lmk_block lmk_dbu lmk_core lmk_core_x lmk_core_y lmk_core_w lmk_core_h lmk_site lmk_site_w
@@ -95,7 +95,7 @@ proc place_row {insts y} {
 set engines [blocks_of lmk_corr]
 set sched [lindex [blocks_of lmk_sched] 0]
 set small [list [lindex [blocks_of lmk_csr] 0] [lindex [blocks_of lmk_tbase] 0] \
-  [lindex [blocks_of lmk_cgen] 0]]
+  [lindex [blocks_of lmk_cgen] 0] [lindex [blocks_of lmk_aid] 0]]
 set right [list [lindex [blocks_of lmk_loop] 0] [lindex [blocks_of lmk_bsync] 0]]
 set front_ends [blocks_of lmk_dfe]
 set top_row [list [lindex [blocks_of lmk_snap] 0] [lindex [blocks_of lmk_acq] 0] \
