@@ -14,7 +14,7 @@ export PDN_TCL = $(LMK_PNR_DIR)/unit/pdn.tcl
 # unit therefore has no ring and no metal fill, and the core starts close to the edge. The units
 # with SRAM macros keep 20 um, because with 4 um the record writer's pins next to a macro left the
 # router 2,105 faults, most of them shorts.
-LMK_MACRO_UNITS = rec loop bsync
+LMK_MACRO_UNITS = rec loop bsync aid
 ifneq ($(filter $(LMK_UNIT),$(LMK_MACRO_UNITS)),)
   export CORE_MARGIN = 20
 endif
@@ -22,8 +22,8 @@ export CORE_MARGIN ?= 4
 export USE_FILL = 0
 
 # FLOORPLAN
-# The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop
-# and the bit synchronizer. These units get a lower utilization, because at 50 % the macro placer
+# The SRAM macros are 700 to 785 um wide and take most of the area of the record writer, the loop,
+# the bit synchronizer and the aiding intake. These units get a lower utilization, because at 50 % the macro placer
 # took minutes to find room between the macros for the wires, and warned of too many still.
 # The loop is filled to 40 % and the bit synchronizer to 50 % instead, because with TopMetal1
 # (below) their wires cross the macros, and the smaller die shortens the clock tree, which sets the
