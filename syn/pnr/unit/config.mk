@@ -44,8 +44,10 @@ export MACRO_PLACE_HALO = 10 10
 # ROUTING LAYERS
 # The SRAM macros block Metal1 to Metal4, so that only Metal5, which runs across, passes over them.
 # The clock trees of the loop and the bit synchronizer went round the macros and reached their
-# registers up to 3 ns late, so these units also route on TopMetal1, which runs up and down.
-LMK_TOP_LAYER_UNITS = loop bsync
+# registers up to 3 ns late, so these units also route on TopMetal1, which runs up and down. The
+# aiding intake does too, because the core grid's Metal5 stripes left the supply pins of its
+# 64-word macros unjoined, while the macro grid of a TopMetal1 unit joins them.
+LMK_TOP_LAYER_UNITS = loop bsync aid
 ifneq ($(filter $(LMK_UNIT),$(LMK_TOP_LAYER_UNITS)),)
   export MAX_ROUTING_LAYER = TopMetal1
 endif
