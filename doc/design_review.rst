@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it, working concrete cases through it.
-A second review of the plan added the cases R2-1 to R2-6, and the cases R3-1 to R3-3 were found by the tests and kept here because they changed the design.
-The specifications of the loops, bit synchronization, snapshot, search and clone were reviewed in the same way before their tests ran, which added R4-1 to R4-11.
-The cases R5-1 to R5-8 were found by the closed-loop campaigns, the top-level tests and the proofs after every unit ran at the top level, and were kept here because they changed the design or its specification.
-LW-1 to LW-5 come from the review of the later features of the plan. LW-1 changed the targets of the notch at 30 dB, LW-2 and LW-3 the aiding port's clone and generation rules, LW-4 the notch sections' rule for a blanked sample, and LW-5 the slip test of the attitude unit.
+The cases DR-1 to DR-10 were worked through the design before its RTL was written, and R2-1 to R2-6 came from a second pass over it.
+R3-1 to R3-3 were found by the tests and are kept here because they changed the design.
+R4-1 to R4-11 came from working cases through the specifications of the loops, bit synchronization, snapshot, search and clone before their tests ran.
+R5-1 to R5-8 were found by the closed-loop campaigns, the top-level tests and the proofs after every unit ran at the top level, and are kept because they changed the design or its specification.
+LW-1 to LW-5 concern the later features. LW-1 changed the targets of the notch at 30 dB, LW-2 and LW-3 the aiding port's clone and generation rules, LW-4 the notch sections' rule for a blanked sample, and LW-5 the slip test of the attitude unit.
 Each row gives the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as they are run.
 A test of the test list runs alone with ``make test-one TEST=<name>``, a longer run is named with its make target, and a proof is named with ``make formal`` and its harness.
@@ -123,7 +123,7 @@ A test of the test list runs alone with ``make test-one TEST=<name>``, a longer 
      - The code rate is quantized to 2^-32 chip per sample and the first-order DLL carried no fraction, so the noiseless code error settled up to 9 ns off on GLONASS and the 2 ns transmission-time target could not be met.
      - high
      - The DLL output and the aiding keep their fraction, which is committed as a code phase step, and a slow integrator removes the bias of the rounded starting code rate.
-     - unit_loop (noiseless code bias 0.27 ns GLONASS, 0.00 ns GPS), the noiseless campaign of make loop-targets. The top-level transmission-time runs of make loop-targets were not run on the final design, and their 34 ms version is sim_target_ttime_short.
+     - unit_loop (noiseless code bias 0.27 ns GLONASS, 0.00 ns GPS), the noiseless campaign of make loop-targets. The top-level transmission-time runs of make loop-targets (sim_target_ttime and sim_target_ttime_sigma), and their 34 ms version sim_target_ttime_short in the test list.
    * - R4-3
      - A GLONASS clone target started with the meander already wiped, so bit synchronization found the bit edge at mid-bit and never found a time mark.
      - high
