@@ -55,8 +55,10 @@ endif
 # HOLD
 # Paths into the bit synchronizer's macros lost up to 0.31 ns of hold slack between the estimate
 # after global routing and the extracted wires, and no repair follows the detailed route, so its
-# repair keeps 0.35 ns in hand.
-ifeq ($(LMK_UNIT),bsync)
+# repair keeps 0.35 ns in hand. The record writer's FIFO macros lost the same way (one data pin at
+# -0.002 ns at the fast corner), so it keeps the same margin.
+LMK_HOLD_UNITS = bsync rec
+ifneq ($(filter $(LMK_UNIT),$(LMK_HOLD_UNITS)),)
   export HOLD_SLACK_MARGIN = 0.35
 endif
 
