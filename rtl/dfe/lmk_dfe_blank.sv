@@ -151,25 +151,45 @@ module lmk_dfe_blank
   end
 
   // BLANKED COUNT
+  // The counter keeps a flag for each WINDOW, set once it has reached that window's last step, so
+  // the register field, which arrives from across the die, only selects a flag. The field is still
+  // read at every step, and a new WINDOW applies to the running window.
+  localparam int unsigned FIELD_W = $bits(cfg_i.blank_window);
+  localparam int unsigned WINDOWS = 2 ** FIELD_W;
+
+  function automatic logic [WINDOW_W-1:0] last_step(input logic [FIELD_W-1:0] window);
+    return (WINDOW_W'(1 << WINDOW_BASE) << window) - 1'b1;
+  endfunction
+
   logic [     WINDOW_W-1:0] window_count_q;
-  logic [     WINDOW_W-1:0] window_last;
+  logic [     WINDOW_W-1:0] window_next;
+  logic [      WINDOWS-1:0] window_full_q;  // bit w: the count has reached last_step(w)
+  logic [      WINDOWS-1:0] window_full_d;
   logic                     window_end;
   logic [BLANK_COUNT_W-1:0] blanked_q;
   logic [BLANK_COUNT_W-1:0] blanked_d;
   logic [BLANK_COUNT_W-1:0] count_q;
 
-  assign window_last = (WINDOW_W'(1 << WINDOW_BASE) << cfg_i.blank_window) - 1'b1;
-  assign window_end = valid_i && (window_count_q >= window_last);
+  assign window_next = window_count_q + 1'b1;
+  assign window_end  = valid_i && window_full_q[cfg_i.blank_window];
   assign blanked_d   = (release_now && blank && (blanked_q != COUNT_MAX)) ? blanked_q + 1'b1
       : blanked_q;
+
+  always_comb begin
+    for (int w = 0; w < WINDOWS; w++) begin
+      window_full_d[w] = window_next >= last_step(FIELD_W'(w));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_count_q <= '0;
+      window_full_q  <= '0;
       blanked_q      <= '0;
       count_q        <= '0;
     end else if (valid_i) begin
-      window_count_q <= window_end ? '0 : window_count_q + 1'b1;
+      window_count_q <= window_end ? '0 : window_next;
+      window_full_q  <= window_end ? '0 : window_full_d;
       blanked_q      <= window_end ? '0 : blanked_d;
       if (window_end) begin
         count_q <= blanked_d;
@@ -183,6 +203,8 @@ module lmk_dfe_blank
   `LMK_ASSERT(LeadBounded, lead_q <= LEAD_W'(AHEAD), clk_i, rst_ni)
   `LMK_ASSERT(BlankedZero, (valid_o && blank_o) |-> (i_o == '0 && q_o == '0), clk_i, rst_ni)
   `LMK_ASSERT(ReleaseOnStrobe, valid_o |-> $past(valid_i), clk_i, rst_ni)
+  `LMK_ASSERT(WindowEndOnField, valid_i |-> (window_end == (window_count_q >= last_step(
+              cfg_i.blank_window))), clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(OutputKnown, {valid_o, blank_o, i_o, q_o, count_o}, clk_i, rst_ni)
   `LMK_COVER(LongExtension, release_now && extend_q > 8'd200, clk_i, rst_ni)
   `LMK_COVER(CountSaturated, valid_i && blanked_q == COUNT_MAX, clk_i, rst_ni)
