@@ -86,14 +86,20 @@ module lmk_dfe
 
   assign dc_restart = (cfg_i.dc_shift == '0) || (cfg_i.dc_shift != dc_shift_q);
 
+  // The estimate is shifted by the previous step's shift, which equals the field whenever the
+  // estimate is kept. The register file lies across the die, so its field only decides the
+  // restart and never waits on the shift and subtraction ahead of the blanker.
+  logic signed [CLEAN_W-1:0] kept[2];  // sample less the kept estimate
+
   always_comb begin
     for (int r = 0; r < 2; r++) begin
+      kept[r] = CLEAN_W'(raw[r]) - CLEAN_W'(dc_acc_q[r] >>> dc_shift_q);
       if (dc_restart) begin
         clean[r]    = CLEAN_W'(raw[r]);
         dc_acc_d[r] = '0;
       end else begin
-        clean[r]    = CLEAN_W'(raw[r]) - CLEAN_W'(dc_acc_q[r] >>> cfg_i.dc_shift);
-        dc_acc_d[r] = dc_acc_q[r] + DC_ACC_W'(clean[r]);
+        clean[r]    = kept[r];
+        dc_acc_d[r] = dc_acc_q[r] + DC_ACC_W'(kept[r]);
       end
     end
   end
