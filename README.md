@@ -206,7 +206,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | C/N0 at 25 dB-Hz | the closed-loop mean reads 2.1 to 7.8 dB low at 25 dB-Hz at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms, because the loop slips at that level (2 to 18 half cycles per run) and the prompt holds less power than the signal; from 30 dB-Hz up every length reads within 2 dB, so the C/N0 campaign of `make loop-targets` fails on the 25 dB-Hz points |
 | `make test-full` | not run on the final design: a start on the final RTL was stopped after about 20 minutes with none of its runs ended, to leave the machine to the CI run (its 20 ms signal-loss run is about 500 ms simulated, the GLONASS time mark 520 ms, the 20 ms C/N0-at-lock run 640 ms and the attitude run at full length 0.8 s); the test list holds shorter runs of the signal-loss, C/N0-at-lock and attitude tests |
 | Loop-target figures | the campaigns and the two top-level runs of `make loop-targets` were run one at a time on the final loop RTL, from the bench and the list that the target uses, and not as the one command; the C/N0 campaign misses at 25 dB-Hz (above) |
-| Mutants that no test can kill | rows 3 and 129 are waived with their reasons in `dv/mutants/waivers.csv` (row 129 has no proof yet), and rows 4, 47, 49, 73, 94, 96, 102, 106, 113, 118, 127, 139, 145 and 146 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv`; rows 71 and 72 left the table because their lines are gone, and row 140 because it does not build |
+| Mutants that no test can kill | rows 3 and 129 are waived with their reasons in `dv/mutants/waivers.csv` (row 129 has no proof yet), and rows 4, 47, 49, 73, 94, 96, 102, 106, 113, 118, 127, 139, 145 and 146 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv`; rows 71, 72 and 111 left the table because their lines are gone, and row 140 because it does not build |
 | Code loop settling | the slow DLL integrator that removes the rounding bias settles with a time constant of about 4.5 s, so the mean code error at 45 dB-Hz reaches 18 ns (GPS) and 34 ns (GLONASS) over 500 ms while the standard deviation stays within the target |
 | A refused loop commit for a slot disabled with its dump still queued | raises an error record and the refused flag, as the connections section states (design review R4-10) |
 | Bit synchronization corners | the three corners (a mode commit across the epoch wrap, a re-arm with a commit in flight, a full symbol record queue) are checked in the unit testbench; only the first is reached at the top level |
