@@ -62,6 +62,13 @@ ifneq ($(filter $(LMK_UNIT),$(LMK_HOLD_UNITS)),)
   export HOLD_SLACK_MARGIN = 0.35
 endif
 
+# SETUP
+# The scheduler's reads of its context banks lost up to 0.29 ns of setup slack between the repair's
+# estimate and the extracted wires, so its setup repair keeps 0.3 ns in hand.
+ifeq ($(LMK_UNIT),sched)
+  export SETUP_SLACK_MARGIN = 0.3
+endif
+
 # PINS
 # The register file has over 5,000 ports, more than its edge takes on two layers, so its pins take
 # four. With one layer a side on every track, the router left shorts between the pins.
