@@ -6,7 +6,7 @@ module lmk_att_walk_gap_equiv
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            start_i,
-    input logic       [        TIME_W-1:0] delta_i,
+    input logic                            next_gap_i,
     input logic                            gap_i,
     input logic                            issuing_i,
     input logic                            item1_valid_i,
@@ -39,7 +39,7 @@ module lmk_att_walk_gap_equiv
       shadow_q <= 1'b1;
       loaded_q <= 1'b0;
     end else if (start_i) begin
-      shadow_q <= delta_i[TIME_W-1:GAP_LSB] != '0;
+      shadow_q <= next_gap_i;
       loaded_q <= 1'b1;
     end
   end
@@ -70,7 +70,7 @@ module lmk_att_walk_gap_bind;
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start_i),
-      .delta_i       (delta),
+      .next_gap_i    (gap),
       .gap_i         (gap_q),
       .issuing_i     (issuing_q),
       .item1_valid_i (item1_q.valid),

@@ -48,16 +48,47 @@ module lmk_att_walk
   logic                     rec_valid_q;
   logic                     accept;
   logic                     issue;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [        TIME_W-1:0] delta;  // the two low bits are zero
-  /* verilator lint_on UNUSEDSIGNAL */
   walk_item_t               item;
   logic [NUM_PAIR-1:0]      enables;
   logic [NUM_PAIR-1:0]      after_mask;
 
   assign accept = rec_valid_q && rec_ready_i;
   assign issue = issuing_q && !waiting_q;
-  assign delta = tic_sample_i - previous_q;
+
+  // SPACING AND GAP
+  // T - Tp is formed over two cycles, first T into a register of its own, because the timebase's
+  // register lies across the die, then in three parts that each subtract alone. The timebase
+  // holds T from the cycle after the due strobe until after the close, and Tp changes only at a
+  // start, so the parts are current whenever a walk starts.
+  localparam int unsigned MIDDLE_W = (TIME_W - GAP_LSB) / 2;
+  localparam int unsigned TOP_W = TIME_W - GAP_LSB - MIDDLE_W;
+
+  logic [ TIME_W-1:0] sample_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  GAP_LSB:0] low_q;     // borrow on top, the two low bits are zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ MIDDLE_W:0] middle_q;  // before the borrow from below, own borrow on top
+  logic [TOP_W-1:0]   top_q;     // before the borrow from below
+  logic               gap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+      low_q <= '0;
+      middle_q <= '0;
+      top_q <= '0;
+    end else begin
+      sample_q <= tic_sample_i;
+      low_q <= {1'b0, sample_q[GAP_LSB-1:0]} - {1'b0, previous_q[GAP_LSB-1:0]};
+      middle_q <= {1'b0, sample_q[GAP_LSB+:MIDDLE_W]} - {1'b0, previous_q[GAP_LSB+:MIDDLE_W]};
+      top_q <= sample_q[TIME_W-1-:TOP_W] - previous_q[TIME_W-1-:TOP_W];
+    end
+  end
+
+  // A part of the difference is zero exactly when the part before the borrow equals the borrow
+  // from below, and then its own borrow passes on unchanged.
+  assign gap = (middle_q[MIDDLE_W-1:0] != MIDDLE_W'(low_q[GAP_LSB]))
+      || (top_q != TOP_W'(middle_q[MIDDLE_W]));
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PAIR; p++) begin
@@ -103,11 +134,11 @@ module lmk_att_walk
         ending_q <= 1'b0;
         index_q <= '0;
         group_q <= '0;
-        tic_sample_q <= tic_sample_i[REC_TIME_W-1:0];
+        tic_sample_q <= sample_q[REC_TIME_W-1:0];
         tic_number_q <= tic_number_i;
-        previous_q <= tic_sample_i;
-        spacing_q <= delta[GAP_LSB-1:2];
-        gap_q <= delta[TIME_W-1:GAP_LSB] != '0;
+        previous_q <= sample_q;
+        spacing_q <= low_q[GAP_LSB-1:2];
+        gap_q <= gap;
       end else begin
         if (issue) begin
           index_q <= index_q + 1'b1;
@@ -491,12 +522,19 @@ module lmk_att_walk
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [PRODUCT_W-1:0] product_check;  // the product in one multiply, modulo 2^61
+  logic [   TIME_W-1:0] delta_check;    // T - Tp in one subtraction
 
   assign product_check = PRODUCT_W'(signed'(rate_sum3_q)) * PRODUCT_W'(spacing_q);
+  assign delta_check = tic_sample_i - previous_q;
 `endif
 
   `LMK_ASSERT_HANDSHAKE(a_rec_handshake, rec_valid_o, rec_ready_i, rec_o, clk_i, rst_ni)
   `LMK_ASSERT(a_start_idle, !(start_i && busy_q), clk_i, rst_ni)
+  `LMK_ASSERT(a_start_sample, !start_i || ((tic_sample_i == sample_q) && $stable(sample_q)), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_start_delta,
+              !start_i || ((low_q[GAP_LSB-1:0] == delta_check[GAP_LSB-1:0])
+                           && (gap == (delta_check[TIME_W-1:GAP_LSB] != '0))), clk_i, rst_ni)
   `LMK_ASSERT(a_record_free, !(item6_q.valid && item6_q.close && (count_next != '0) && rec_valid_q),
               clk_i, rst_ni)
   `LMK_ASSERT(a_count_bound, int'(count_q) < DIFF_PER_REC, clk_i, rst_ni)
