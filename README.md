@@ -13,12 +13,14 @@ The specification is the Limerick-GNSS interface specification in `doc/`, and th
                                                                                                                                 v
                   lmk_sched: SECDED slot context, rounds and phases, lifecycle, shadow channels, clone, scrubber <---------------+
                   lmk_rec: record FIFO and AXI4 ring writer (dumps, status, measurements, TIC, symbols, search, events, errors)
+                  lmk_aid: AXI4-Stream aiding intake, 64-message FIFO, slot checks, aiding generations --drain--> lmk_loop
                   lmk_csr: AXI4-Lite registers, staging, interrupts            lmk_tbase: TIC, PPS, event tags
 ```
 
 ## Features
 
 - Four front ends of 4-bit I/Q at 40 Msps with DC removal, a histogram AGC driving the 6-bit gain word, two mixers and linear-phase decimating filters to 10 Msps (GPS) and 20 Msps (GLONASS band).
+- Interference mitigation in each front end: a pulse blanker with an 8-sample look-ahead and a programmable extension, and two cascaded adaptive notch sections with off, manual and automatic modes, at one fixed latency whether they are on or off.
 - 48 tracking slots on twelve correlator engines, two samples per cycle, in a fixed round of four 64-cycle phases.
 - Carrier and code NCOs with 32-bit fractions, an unwrapped code phase, Early, Prompt and Late taps spaced 1/8 to 1 chip, 1 to 20 ms integration with a partial at a programmed epoch, and the GLONASS meander wipe.
 - Code windows for GPS PRN 1 to 37 and the GLONASS code from any chip, by constant GF(2) jumps.
@@ -30,7 +32,24 @@ The specification is the Limerick-GNSS interface specification in `doc/`, and th
 - SECDED-protected slot context with initialization after reset and a scrubber.
 - Sample-exact TIC latching of every slot on one input sample, PPS output and two time-tagged event inputs.
 - Carrier-phase single differences between antennas for attitude: a table of 36 slot pairs with calibration offsets, differences in 16.16 cycles at every TIC with saturation, the half-cycle state from the prompt signs of common epochs, and a slip test against the trapezoid of the latched rate differences over the actual TIC spacing, written as DIFF records behind the TIC record.
+- Inertial aiding over an AXI4-Stream port: time-tagged frequency and rate messages through a 64-message FIFO into each aided slot's record, extrapolated to the dump's target epoch and added to the committed carrier rate, with generation checks, staleness and bumpless hand-overs.
 - 64-byte records through a record FIFO into a host ring over AXI4 bursts, with drop counting and interrupt coalescing.
+
+## Ports
+
+Every port is synchronous to `clk_i` except `rst_ni` and `event_i`, and the interface specification gives each signal's timing.
+
+| Ports | Width | Use |
+| --- | --- | --- |
+| `clk_i`, `rst_ni` | 1 | 80 MHz clock, asynchronous active-low reset |
+| `fe_valid_i`, `fe_i_i`, `fe_q_i` | 4 antennas x (1, 4, 4) | sample enable and two's complement I and Q per antenna, sampled on the master strobe |
+| `fe_gain_o` | 4 antennas x 6 | AGC gain word to each RF front end |
+| `s_axil_*` | 16-bit address, 32-bit data | AXI4-Lite register slave |
+| `m_axi_aw*`, `m_axi_w*`, `m_axi_b*` | 32-bit address, 64-bit data | AXI4 write master into the host's record ring, 8-beat bursts, no read channels |
+| `s_axis_aid_*` | 64-bit TDATA, TVALID, TREADY, TLAST | AXI4-Stream slave for inertial aiding, two beats a message |
+| `irq_o` | 4 | level interrupts: records, search and time, tracking, errors |
+| `pps_o` | 1 | pulse per second |
+| `event_i` | 2 | time-tagged event inputs |
 
 ## Build and test
 
@@ -53,18 +72,17 @@ Outside CI:
 | Target | What it runs |
 | --- | --- |
 | `make synth`, `make synth-<unit>`, `make synth-top` | synthesis of each unit against the unit constraints, and of the whole design |
-| `make eqcheck` | equivalence of each unit's synthesized netlist with its RTL |
+| `make equiv` | equivalence of each unit's synthesized netlist with its RTL |
 | `make pnr-unit UNIT=<unit>`, `make pnr-units`, `make pnr-unit-report` | the layout on IHP SG13G2 of every unit as a block, from one config and one SDC, with the proof of each routed netlist against its RTL (see `syn/pnr/README.rst`) |
 | `make pnr-top`, `make pnr-top-eq`, `make pnr-top-report` | the layout of the top from the routed units as blocks, the proof of its routed netlist with the units as black boxes, and its figures |
 | `make gatelevel`, `make gatelevel-synth`, `make drc DRC_DESIGN=<unit or top>` | gate-level runs of the routed units and top and of the netlist of `make synth-top`, and the PDK's DRC |
-| C/N0 after a length change | at the top level, a GPS slot at 45 dB-Hz moved from 1 ms to 5 ms on a bit edge reads 41 to 42.3 dB-Hz from its first pairs on and 42.23 dB-Hz at the 40th dump after phase lock, outside the 2 dB of the loop section (`sim_loop_cn0_lock_5ms`, listed in `dv/tests/known_issues.txt`); the same slot moved to 20 ms comes within 2 dB only 28 dumps after phase lock (`sim_loop_cn0_lock` of `make test-full`), and with the two satellites swapped the 1 ms readings of both slots are about 2.4 dB low, so the cause is not yet separated between the restart at the length change and the reading of the top-level signal path |
 | `make test-full` | long loop and bit synchronization tests at the top level |
 | `make loop-targets` | the closed-loop campaigns and the transmission-time runs |
 | `make acq-targets` | the search budget, the clone during roll and the handover at full length |
 
 ## Measured results
 
-Figures are those of the last run of each target on the final design unless a row says otherwise.
+Figures are from the last run of each target, and a row or paragraph names the commit where that run was on an earlier one.
 
 | Result | Figure | Requirement | Target |
 | --- | --- | --- | --- |
@@ -73,44 +91,63 @@ Figures are those of the last run of each target on the final design unless a ro
 | Loss of the signal at 1, 5, 10 and 20 ms | from 25 to 50 dB-Hz, 12 runs per length and system: phase and power lock clear within 35 ms of the loss at the latest and the lost flag is set within 515 ms, against bounds of 102 to 140 ms and 202 to 640 ms, none late | both flags within 100 ms and two dumps, the lost flag within LOSS_TIME and that | `make loop-targets` (loss campaign) |
 | Phase lock at 35 dB-Hz | on 98.2 to 100 % of the dumps at 1, 5, 10 and 20 ms, 3 runs per length and system | at least 90 % | `make loop-targets` (share campaign) |
 | 10 g acceleration step at 35 dB-Hz, dynamic profile | no cycle slip and no loss of lock in 25 seeds per system (2 s runs, step at 0.8 s), peak phase excursion 0.381 cycle (GPS) and 0.411 cycle (GLONASS), longest stretch without lock 235 ms and 230 ms against the 500 ms loss time | no slip, no loss of lock | `make loop-targets` |
+| Aided 10 g step at 30 dB-Hz, aided profile | no cycle slip and no loss of lock in 25 seeds per system (3 s runs, step at 2 s, counted from 1.6 s, 74,750 messages per system, every read of the aid applied), with one message a millisecond from truth carrying 1 Hz rms error and 10 ms latency on the loop's drain port; peak phase excursion 0.291 cycle (GPS) and 0.287 cycle (GLONASS), longest stretch without phase lock 260 ms and 280 ms against the 500 ms loss time; armed from truth and held for its first 20 ms in the pull-in profile with the FLL off | no slip, no loss of lock | `make loop-targets` (aided campaign) |
 | Pull-in, 1 ms profile at 35 dB-Hz | 8 of 8 runs per case from 250 or 300 Hz and half a chip off, either sign, locked within 441 ms (GPS), 437 ms (GLONASS) and 498 ms (GLONASS channel -7), then no slip and no loss of lock to 1.6 s | 800 ms, as the loop section states | `make loop-targets` |
 | Noise-only slips at 35 dB-Hz | none in 17.9 s per system for the pull-in and the dynamic profile | none stated for pull-in | `make loop-targets` |
 | Loop cycles per dump and queue depth, 48 slots at 1 ms | 74 cycles from transfer to commit, queue peak 46 of 96 | 400 cycles, 48 entries | `make loop-targets` |
-| C/N0 estimate against truth | see the table below: within 2 dB from 30 to 50 dB-Hz at every length, both systems; at 25 dB-Hz 2.1 to 7.8 dB low at five of the eight lengths | within 2 dB from 25 to 50 dB-Hz, as the loop section states | `make loop-targets` |
-| Noise alone | mean reading GPS 8.4 / 22.9 / 20.2 / 16.1 dB-Hz and GLONASS 6.5 / 23.5 / 20.4 / 16.8 dB-Hz at 1 / 5 / 10 / 20 ms; phase and power lock together on at most 0.4 % of dumps | under the 26 dB-Hz lock threshold | `make loop-targets` |
-| C/N0 reading 40 dumps after phase lock | mean of 4 runs against 35 and 45 dB-Hz: GPS 35.5 and 44.8 (1 ms), 35.5 and 44.9 (5 ms), 35.5 and 43.7 (10 ms), 34.3 and 45.1 (20 ms); GLONASS 34.7 and 45.0, 35.3 and 44.3, 35.0 and 45.1, 34.8 and 45.3; single readings within 2.9 dB | within 2 dB | `make loop-targets` (probe campaign) |
+| C/N0 estimate against truth | see the table below: within 2 dB from 30 to 50 dB-Hz at every length, both systems; at 25 dB-Hz 2.0 to 7.8 dB low at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms, the five runs in which the loop slipped (2 to 99 half cycles) and held no lock over its last 200 ms | within 2 dB from 25 to 50 dB-Hz, as the loop section states | `make loop-targets` (C/N0 campaign) |
+| C/N0 estimator alone, on phase-true prompts with white noise | mean reading from 25 to 50 dB-Hz within 0.8 dB of the truth at every length of both systems, except GLONASS 1 ms, 1.3 dB low at 25 and 30 dB-Hz, because the meander turns the sign of one pair in ten and below 5 ms the correlation keeps each pair's sign; at 25 dB-Hz GPS 24.3 / 25.8 / 25.5 / 25.0 and GLONASS 23.7 / 25.7 / 25.4 / 25.3 dB-Hz at 1 / 5 / 10 / 20 ms | within 2 dB | `make test-one TEST=py_loop_bounds` |
+| C/N0 reading 40 pairs after a restart, GPS 5 ms at 45 dB-Hz, phase-true prompts, 1000 runs | mean 45.03 dB-Hz, rms spread 1.25 dB, 11.6 % of single readings outside 2 dB, three readings in a row within 2 dB by pair 40 in 97.1 % of runs; with the earlier weight that halved on every pair 1.49 dB, 18.5 % and 84.5 % | within 2 dB | `make test-one TEST=py_loop_bounds` |
+| C/N0 after a length change from 1 ms to 5 ms on the first bit edge 40 ms after the arm, 45 dB-Hz, 20 runs per system | mean reading 44.9 (GPS) and 45.1 dB-Hz (GLONASS) 40 dumps after phase lock, single readings within 2.8 and 2.1 dB, one reading of each system outside 2 dB; three readings in a row within 2 dB by the 40th dump after phase lock in 19 of 20 (GPS) and 20 of 20 runs (GLONASS); with the earlier weight on the same seeds 16 of 20 and 20 of 20 | within 2 dB 40 dumps after phase lock | `make loop-targets` (change campaign) |
+| Noise alone | mean reading GPS 8.4 / 22.9 / 20.3 / 17.0 dB-Hz and GLONASS 6.5 / 23.4 / 20.5 / 17.0 dB-Hz at 1 / 5 / 10 / 20 ms; phase and power lock together on at most 0.4 % of dumps | under the 26 dB-Hz lock threshold | `make loop-targets` (noise campaign) |
+| C/N0 reading 40 dumps after phase lock | mean of 4 runs against 35 and 45 dB-Hz: GPS 34.6 and 44.2 (1 ms), 35.6 and 44.6 (5 ms), 35.4 and 44.0 (10 ms), 35.1 and 45.2 (20 ms); GLONASS 34.5 and 44.9, 36.0 and 44.7, 35.0 and 44.8, 34.7 and 44.8; single readings within 2.1 dB (2.9 dB with the earlier weight) | within 2 dB | `make loop-targets` (probe campaign) |
 | Search of 2,046 hypotheses by 41 bins over 4 ms | 5,368,874 cycles from the start write to the search interrupt at the top level (5,368,895 in the unit testbench), true cell found | 5.5 M cycles | `make acq-targets` |
 | Clone onto the neighboring antenna during 4 rpm roll | phase lock 5.20 ms after the target starts, every record equal to the clone model's, no jump in the epoch count | 20 ms | `make acq-targets` |
+| Attitude differences during 4 rpm roll, noiseless, 36 pairs | every DIFF record equal to the model's, the 209 results from 15 ms after the clones within 0.0163 cycle of the geometry, half-cycle state decided and right, the planted slip, the disabled slot and its new clone flagged, reset in mid-walk passed (23.5 ms simulated, 367 s of one core on a plain build and 479 s on a coverage build) | 0.02 cycle | `make test-one TEST=track_att_roll` |
 | Acquisition to tracking handover | found in a full-window search, armed from the result, phase lock 3.48 ms after the start block | locks | `make acq-targets` |
 | Loops closed by the host model | software-loop slots hold lock over the last 50 ms of a 60 ms run, records bit-exact (run before the registered unit boundaries; the 20 ms version is in the test list) | lock over 50 ms | `make test-full` |
 | Bit-exact dumps, partials and TIC latches, 48 slots of GPS and GLONASS on four antennas, against the reference model | no mismatch over 4.35 ms, every measurement record of a TIC on the same sample | bit-exact, zero skew | `make test-one TEST=track_all48` |
+| Aiding applied on the target epoch, two GPS slots and a GLONASS slot aided from the truth with 0 to 1 Hz rms error and 0.5 to 7 ms latency, a GPS slot on the same stream with aiding disabled | every record and every commit of the GPS slot equal to the model's, which adds the extrapolated aid on the target epoch; 7 aided commits on each aided slot and none on the other, every slot in phase and power lock at the end of the 8 ms run | bit-exact | `make test-one TEST=aid_applied` |
+| Aiding at full rate, 48 slots at 1 ms, one message per slot per millisecond | 152 messages sent by the 48 streams of a 3 ms run (at least 144 required) and all 152 taken, TREADY never low after the first millisecond, 224 records equal to the model's | no message lost, no backpressure after the first millisecond | `make test-one TEST=aid_full_rate` |
+| Aiding that goes stale, returns and is disabled, GPS slot in its pull-in | each event moves the committed carrier rate by exactly the filter's own change of F (12.1, -5.8 and -4.6 Hz) against an aid of 2.1 kHz, one AID_STALE interrupt | bumpless | `make test-one TEST=aid_stale` |
+| Aiding drops and re-arm | each drop case counted by its reason with one error record of code 9; after a disable and an arm, 10 messages of the old satellite and 2 of the idle generation all GEN drops, 3 IDLE drops while idle, no aid on the new generation before its own messages | none applies | `make test-one TEST=aid_drops`, `make test-one TEST=aid_rearm` |
+| Clone of an aided slot during 4 rpm roll | phase lock 9.15 ms after the target starts, its first commit aided from the copied record, every record equal to the model's | 20 ms | `make test-one TEST=aid_clone_roll` |
 | Fixed-point loss of the front end against floating point at 45 dB-Hz | 0.08 to 0.12 dB | 1.5 dB | `make test-one TEST=py_bounds` |
 | Front end with blanking and notching off | every ring sample of the four antennas equal to the reference model's and to release 1.0's, 26 cycles later, apart from the first 4 GPS and 7 GLONASS band samples, which run on the mixers' reset word (1.5 ms) | bit-exact, shifted by the stated latency | `make test-one TEST=track_dfe_off_exact` |
-| Tone 30 dB above the input noise | engaged 0.67 ms (GPS band) and 0.59 ms (GLONASS band) after the first strobe, 66.5 and 65.6 dB at the tone at 1 ms; C/N0 loss 12.4 dB (GPS) and 8.6 dB (GLONASS) against 12.0 and 9.3 dB for the floating-point notch on the same input | engage and 30 dB within 1 ms, loss within 1 dB of the floating-point notch | `make test-one TEST=track_dfe_tone30` |
-| Tone 20 dB above the input noise, 45 dB-Hz | C/N0 loss 4.1 dB (GPS) and 2.5 dB (GLONASS) with the notch, the whole signal with the notch off, 4.2 and 2.6 dB for the floating-point notch | 3 dB | `make test-one TEST=track_dfe_tone20` |
+| Tone 30 dB above the input noise | engaged 0.67 ms (GPS band) and 0.59 ms (GLONASS band) after the first strobe, 66.5 and 65.6 dB at the tone at 1 ms; C/N0 loss 12.4 dB (GPS) and 8.6 dB (GLONASS) against 12.0 and 9.3 dB for the floating-point notch on the same input, of which the 4-bit quantization error of the input alone costs 5.5 and 7.3 dB, with the AGC at a 10 % target changing the gain word between 458 of 463 reads one AGC window apart | engage and 30 dB within 1 ms, loss within 1 dB of the floating-point notch | `make test-one TEST=track_dfe_tone30` |
+| Tone 20 dB above the input noise, 45 dB-Hz, with the AGC's tone setting (AGC_TARGET 180 and AGC_DEADBAND 40, written when section 0 engages) | C/N0 loss 2.35 dB (GPS) and 1.59 dB (GLONASS) with the notch, the whole signal with the notch off, 2.31 and 1.66 dB for the floating-point notch; the gain holds still over the C/N0 span, the tone at 6.4 LSB, and the 4-bit quantization error alone costs 1.24 dB (GPS) and 1.45 dB (GLONASS) | 3 dB | `make test-one TEST=track_dfe_tone20` |
+| The same tone with the AGC at the setting of the other front-end tests (10 % target, dead band 7) | C/N0 loss 4.08 dB (GPS) and 2.54 dB (GLONASS), 4.15 and 2.63 dB for the floating-point notch; the gain word changes between 453 of 463 reads one AGC window apart, the tone at 5.5 LSB, and the quantization error alone costs 1.53 and 1.86 dB | given beside the row above | `make test-one TEST=track_dfe_tone20_default` |
 | Pulses of 10 us at 10 % duty, 40 dB above the noise, blanked | C/N0 loss 1.12 to 1.19 dB (GPS) and 1.13 to 1.16 dB (GLONASS) | 1.5 dB | `make test-one TEST=track_dfe_pulses` |
 | Tone 30 dB and the pulse train together | tone attenuated by 70.6 dB over 2 ms of pulses | 24 dB | `make test-one TEST=track_dfe_tone_pulses` |
-| Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (15 checks) | | `make test-one TEST=py_loop_bounds` |
+| Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (19 checks) | | `make test-one TEST=py_loop_bounds` |
 | Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | | `make test-one TEST=py_codes` |
+| Aiding intake, random stream with bad framing, dead slots, stalls of the loops and a reset in mid-stream, against a cycle model of the inertial aiding section | no mismatch of TREADY, level, drain port, generations, counters or drop pulses in 2 seeds of 150,000 cycles; every line and branch of lmk_aid reached | | `make test-one TEST=unit_aid` |
+
+### Loop campaigns
 
 The loop campaigns were measured on the closed-loop bench, which drives the loop RTL from an engine fed by band samples generated from truth.
 The bench takes that engine from the shared reference model.
-Every campaign of `make loop-targets` was run on the final loop RTL from the bench that the target builds, one campaign at a time (`+FULL +ONLY=<campaign> +SEED=1`) beside other runs, and its two top-level runs with its own test list, so every loop row above comes from the final design.
-The top-level transmission-time runs of `make loop-targets` pass on the final design in the simulator: `sim_target_ttime` reads GPS 0.268 ns and GLONASS 0.825 ns peak in the noiseless steady state, and `sim_target_ttime_sigma` a standard deviation of 2.352 ns (GPS) and 4.501 ns (GLONASS) at 45 dB-Hz, with the band-sample mapping of the front end's new fixed latency.
+`make loop-targets` was run as one command on the final loop RTL, with the aiding port and the averaging weight of 1/(V + 1) (`879c7b3`), one campaign at a time (LOOP_JOBS=1) beside the top-level C/N0 runs; its queue, sigma, change, pull-in, C/N0, noise, probe, share, loss, slip, step and noiseless campaigns ran to their end and give the loop rows above.
+Its aided campaign, its fixed-point bounds (28 checks) and its two top-level transmission-time runs were run again on `2b82b06` from the bench and list that the target builds (`+FULL +ONLY=aided`, and `scripts/run_tests.py --list dv/tests/loop_targets.txt`), and all pass with the figures above and below; the command as a whole fails on the C/N0 campaign at 25 dB-Hz.
+In the aided campaign the phase-lock flag is off on 18 % of the dumps at 30 dB-Hz (2,994 of 16,424 over the 50 runs), and 22 runs end on a dump without phase lock, so the lock flag is weak at that level even where no slip or loss occurs.
+The top-level transmission-time runs of `make loop-targets` pass on the final design in the simulator, with the same figures as the earlier run: `sim_target_ttime` reads GPS 0.268 ns and GLONASS 0.825 ns peak in the noiseless steady state, and `sim_target_ttime_sigma` a standard deviation of 2.352 ns (GPS) and 4.501 ns (GLONASS) at 45 dB-Hz, with the band-sample mapping of the front end's new fixed latency.
 
 C/N0 estimate (mean reading in dB-Hz) against the truth, closed loop, by integration length:
 
 | Truth | GPS 1 / 5 / 10 / 20 ms | GLONASS 1 / 5 / 10 / 20 ms |
 | --- | --- | --- |
-| 25 | 21.6 / 23.4 / 21.4 / 25.9 | 17.2 / 22.9 / 25.8 / 17.6 |
-| 30 | 29.1 / 29.2 / 31.1 / 29.2 | 29.7 / 29.6 / 30.4 / 30.0 |
-| 35 | 35.2 / 34.3 / 34.4 / 33.4 | 35.7 / 34.3 / 34.3 / 36.2 |
-| 40 | 39.9 / 38.5 / 39.3 / 39.1 | 39.6 / 40.1 / 40.3 / 39.2 |
-| 45 | 45.1 / 43.7 / 45.1 / 44.8 | 45.0 / 44.5 / 45.2 / 45.5 |
-| 50 | 49.6 / 50.1 / 48.9 / 50.1 | 49.3 / 49.5 / 51.2 / 50.4 |
+| 25 | 21.6 / 23.4 / 21.2 / 25.8 | 17.2 / 23.0 / 25.5 / 17.7 |
+| 30 | 29.1 / 29.2 / 31.4 / 29.0 | 29.7 / 29.6 / 30.1 / 29.0 |
+| 35 | 35.2 / 34.2 / 34.6 / 33.5 | 35.7 / 34.3 / 34.3 / 36.5 |
+| 40 | 39.9 / 38.5 / 38.8 / 38.8 | 39.6 / 40.2 / 40.5 / 38.6 |
+| 45 | 45.1 / 43.8 / 45.7 / 45.5 | 45.0 / 44.5 / 44.6 / 46.0 |
+| 50 | 49.6 / 50.0 / 48.7 / 50.0 | 49.3 / 49.5 / 51.0 / 50.6 |
 
 The readings are averaged from the 41st dump at the length on (600 ms at 1 and 5 ms), over 60 dumps at 10 and 20 ms.
-At 25 dB-Hz the loop itself slips in the low runs (2 to 18 half cycles per run), so the prompt holds less than the signal's power and every estimator reads it low.
+Every run is one seed, and a single run's mean spreads by a few tenths of a dB.
+At 25 dB-Hz the estimator alone reads within 1.3 dB of the truth at every length on phase-true prompts (`make test-one TEST=py_loop_bounds`), while the closed loop slips in the five runs that read low (GPS 1 ms 2 half cycles and 10 ms 18, GLONASS 1 ms 24, 5 ms 99 and 20 ms 9) and holds phase and power lock on none of the dumps of their last 200 ms, so the prompt holds less than the signal's power.
+Of the other runs at 25 dB-Hz, GPS 20 ms and GLONASS 10 ms slipped no half cycle and read within 1 dB, and GPS 5 ms read 1.6 dB low with 200 half cycles.
+The loop section states no profile for 25 dB-Hz, so the campaign keeps its profiles.
 
 | Check | Figure | Target |
 | --- | --- | --- |
@@ -118,79 +155,91 @@ At 25 dB-Hz the loop itself slips in the low runs (2 to 18 half cycles per run),
 | Line and branch coverage of the RTL | 98.8 % of lines and 97.4 % of branches, every unit at 95 % or more of both (the attitude unit 100 % and 99.3 %, the front end 99.6 % and 98.4 %, the loop 96.8 % and 97.3 %); 62 of 66 cover points hit and the other four listed with their reasons in `dv/coverage/cover_points.txt`; from the coverage files of the second CI run, with the two failing known-issue tests run again to their end as the runner now runs them | `bash .ci/run` (the same checks as `make coverage`) |
 | Formal proofs | 22 of 22 pass, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, and fourteen proofs of mutants equal to the design | `make formal` |
 | Mutants | 125 rows across all twelve units (at least ten in the scheduler, engine, loop, bit synchronization, record unit, search, front end and attitude unit, six in the others, 86 in control logic): 109 killed, 14 proved equivalent, 2 waived with their reasons, none surviving | `make mutants` |
-| Equivalence of each unit's synthesized netlist with its RTL | 12 of 12 proved, the SRAM macros compared at their pins; the six units changed since release 1.0 on the RTL of this release, the others in the run of release 1.0 (see below) | `make eqcheck` |
+| Equivalence of each unit's synthesized netlist with its RTL | 13 of 13 proved on the final RTL, the SRAM macros compared at their pins (see below) | `make equiv` |
 | Elaboration with the chip rules | no latch, loop, undriven or multiply driven net | `make elab` |
 
-Equivalence check of the final design (one run of every unit, four threads, on a machine loaded by other runs):
+### Equivalence
+
+Every unit's synthesized netlist was proved equal to its RTL by `make equiv`, with the SRAM macros compared at their pins, in one run on the RTL of `2b82b06` (three threads, beside other runs) and, for the front end and the attitude unit changed after it, in a run on `327b437` (`make equiv EQUIV_UNITS="dfe att"`):
 
 | Unit | Cells | Result | Seconds |
 | --- | --- | --- | --- |
-| lmk_dfe | 67,069 | proved | 133 |
-| lmk_cgen | 2,137 | proved | 4 |
-| lmk_tbase | 8,194 | proved | 3 |
-| lmk_rec | 8,364 | proved | 4 |
-| lmk_sched | 201,461 | proved | 114 |
-| lmk_corr | 36,040 | proved | 30 |
-| lmk_csr | 21,401 | proved | 10 |
-| lmk_loop | 60,939 | proved | not recorded |
-| lmk_bsync | 71,565 | proved | 37 |
-| lmk_snap | 7,058 | proved | 10 |
-| lmk_acq | 86,591 | proved | 36 |
-| lmk_att | 73,565 | proved | 104 |
+| lmk_dfe | 67,347 | proved | 83 |
+| lmk_cgen | 2,137 | proved | 3 |
+| lmk_tbase | 8,666 | proved | 8 |
+| lmk_rec | 8,308 | proved | 7 |
+| lmk_sched | 200,914 | proved | 166 |
+| lmk_corr | 35,819 | proved | 53 |
+| lmk_csr | 21,607 | proved | 22 |
+| lmk_loop | 79,513 | proved | 77 |
+| lmk_bsync | 71,565 | proved | 50 |
+| lmk_snap | 7,058 | proved | 14 |
+| lmk_acq | 86,591 | proved | 68 |
+| lmk_att | 74,009 | proved | 80 |
+| lmk_aid | 3,963 | proved | 3 |
 
-The rows of the front end, time base, record unit, register file, loop and attitude unit come from runs on the RTL of this release (`make eqcheck EQCHECK_UNITS=<units>`), and the other rows from the run of release 1.0, whose RTL those units keep.
+### Synthesis
 
-Synthesis at the slow corner (1.08 V, 125 C) against a 12.5 ns clock.
+Synthesis runs at the slow corner (1.08 V, 125 C) against a 12.5 ns clock.
 The slack is given twice: by the synthesis tool's layout estimate, which is its own verdict on the clock, and by its timing of the mapped netlist before placement.
 Each unit is synthesized alone against the unit constraints (`syn/lmk_unit.sdc`), which leave an output 1.75 ns and give an input what a registered neighbor leaves, so a unit that meets alone keeps its boundary inside the whole design.
-The rows of the front end, time base, record unit, register file, loop and attitude unit are from runs on the RTL of this release, and the others from release 1.0, whose RTL they keep apart from the engine's merge arbiters.
+Every row below comes from one run of `make synth-top` on `327b437`, which synthesizes each unit with `make synth-<unit>` and then the whole.
 
 | Unit | Cells | Slack by the estimate | Netlist WNS / TNS | Target |
 | --- | --- | --- | --- | --- |
-| lmk_dfe | 67,069 | +0.12 ns | -2.94 / -226.6 ns | `make synth-dfe` |
+| lmk_dfe | 67,347 | +0.08 ns | -2.35 / -191.5 ns | `make synth-dfe` |
 | lmk_cgen | 2,137 | +0.85 ns | +1.40 ns | `make synth-cgen` |
-| lmk_sched | 201,461 | +0.007 ns | +0.84 ns | `make synth-sched` |
-| lmk_corr | 36,040 | +0.14 ns | -1.06 / -60 ns | `make synth-corr` |
-| lmk_tbase | 8,194 | +0.02 ns | -1.70 / -79.7 ns | `make synth-tbase` |
-| lmk_rec | 8,364 | +0.56 ns | +1.27 ns | `make synth-rec` |
-| lmk_csr | 21,401 | +0.18 ns | +1.07 ns | `make synth-csr` |
-| lmk_loop | 60,939 | +0.44 ns | -1.37 ns (total not recorded) | `make synth-loop` |
+| lmk_sched | 200,914 | +0.01 ns | +0.60 ns | `make synth-sched` |
+| lmk_corr | 35,819 | +0.05 ns | -1.44 / -57.5 ns | `make synth-corr` |
+| lmk_tbase | 8,666 | +0.04 ns | -1.33 / -14.3 ns | `make synth-tbase` |
+| lmk_rec | 8,308 | +0.36 ns | +1.27 ns | `make synth-rec` |
+| lmk_csr | 21,607 | +0.22 ns | +1.07 ns | `make synth-csr` |
+| lmk_loop | 79,513 | +0.005 ns | -2.06 / -344.3 ns | `make synth-loop` |
 | lmk_bsync | 71,565 | +0.01 ns | +0.18 ns | `make synth-bsync` |
 | lmk_snap | 7,058 | +0.37 ns | +0.33 ns | `make synth-snap` |
 | lmk_acq | 86,591 | +0.19 ns | +0.64 ns | `make synth-acq` |
-| lmk_att | 73,565 | +0.18 ns | -2.12 / -42.3 ns | `make synth-att` |
-| lmk_top, units kept whole | 1,029,118 | +1.07 ns | -4.01 / -10,147 ns | `make synth-top` |
+| lmk_att | 74,009 | +0.14 ns | -2.07 / -60.5 ns | `make synth-att` |
+| lmk_aid | 3,963 | +0.49 ns | +1.11 ns | `make synth-aid` |
+| lmk_top, units kept whole | 1,281,851 | +0.41 ns | -4.59 / -16,562 ns | `make synth-top` |
 
 Every unit drives its outputs from flops, and the front-end pins pass one register at the top.
 `make synth-top` synthesizes every unit of `SYNTH_UNITS` once against the unit constraints (the engine and the front end once each), then the top from the units' netlists with each unit kept whole, and times the whole netlist, the paths between units included, against `syn/lmk_top.sdc` at 12.5 ns with 0.25 ns of uncertainty.
-The lmk_top row was measured on the RTL of the release (`cc5ae3e`) with the merge arbiters of `1b54002`, before lmk_att joined.
-Its estimate is the release's figure, because it times the design as it is laid out, from the same unit netlists, and the whole meets the clock with 1.07 ns to spare.
-The flat synthesis of the earlier release (-0.78 ns) is no longer run: it rebuilt the units across their borders into a netlist that no layout takes.
-A later run of `make synth-top` on a working tree that held the attitude unit and the new front end (uncommitted edits over `874de50`) gave 1,261,261 cells, +0.72 ns by the estimate and -5.35 ns by the netlist timing, worst in the notch sections' products, with -3.00 ns between units; it has not been repeated on a committed tree.
-The netlist timing is before repair, with wires taken by fan-out for a die of a million cells, so paths inside a unit time longer in the whole than alone, and its worst path (-4.01 ns) is the loop's lock detector sum.
-The paths between units are listed in the section `between` of the report of `make synth-top`, and by the netlist timing these miss:
+Its estimate is the release's figure, because it times the design as it is laid out, from the same unit netlists, and the whole meets the clock with 0.41 ns to spare.
+The flat synthesis of the earlier release (-0.78 ns) is no longer run, because it rebuilt the units across their borders into a netlist that no layout takes.
+The netlist timing is before repair, with wires taken by fan-out for a die of a million cells, so paths inside a unit time longer in the whole than alone, and its worst path (-4.59 ns) lies inside the front end's notch sections.
+The report's section `between` lists the worst endpoints of the whole, and the front end's notch sections head it (-1.95 ns) with paths that run inside the front end.
 
-| From | To | Netlist slack |
-| --- | --- | --- |
-| register file | time base, PPS edge sum (`pps_next_q`) | -3.16 ns |
-| register file | front end, DC removal (`dc_acc_q`) | -3.06 ns |
-| register file | time base, periodic TIC sum (`periodic_next_q`) | -2.58 ns |
-| front-end pin register (`master_strobe_q`) | time base, event tags | -2.21 ns |
-| scheduler's round count | engines, NCO code sums (`u_nco.const_before_q`) | -1.52 ns |
-| register file | front end, AGC step | -1.15 ns |
-| register file | time base, TIC backlog and miss pulse | -1.07 ns |
+Paths between units were mended in the RTL where the netlist timing of the whole missed, at `da0e29f` and at `2b82b06`:
 
-Each runs from a flop into deep logic behind the reader's input, and the estimate of the whole meets every one of them.
-They are not mended in the RTL, and only the top layout, which repairs them over the real routes, can show whether they close.
-The dump and latch merges at the top now pick their round-robin winner on one-hot words; with the index arithmetic of the release the latch merge's own grant path was 1.26 ns short by the netlist timing of the whole.
+| From | To | Netlist slack before | At `327b437` | Change |
+| --- | --- | --- | --- | --- |
+| register file | time base, PPS edge sum (`pps_next_q`) | -3.00 ns | met | the sum takes the period from a copy one cycle behind |
+| register file | time base, periodic TIC sum (`periodic_next_q`) | -2.31 ns | met | as the PPS sum |
+| front-end pin register (`master_strobe_q`) | time base, event tags | -2.27 ns | +0.09 ns | a tag is kept as N - 2 and the strobe, and formed where it is read |
+| scheduler's round count | engines, NCO code sums (`u_nco.const_before_q`) | -1.52 ns | met | the partial sums are formed in every cycle and the constants load on a copy of the prepare pulse |
+| register file | time base, TIC backlog and miss pulse | -1.51 ns | met | the misses only pick among next backlogs formed from the backlog alone |
+| register file | front end, AGC step | -1.21 ns | met | the target and dead band are copied in the window's last cycle and compared with the published count in the next (`5fab701`) |
+| time base, TIC sample (`tic_sample_q`) | attitude unit, walk's gap flag (`u_walk.gap_q`) | -1.65 ns at `2b82b06` | +2.47 ns | the walk copies the TIC sample and forms its difference from the previous one in three registered parts in every cycle, so the start only compares them (`156d0ae`) |
+| register file (DC_SHIFT) | front end, blanker count (`u_blank.count_q`) | -0.43 ns at `2b82b06` | met | the DC estimate is shifted by the previous step's shift, and the window end is looked up from one flag per window length (`0926166`, `fe393a6`) |
+
+The PPS and TIC periods now act one cycle later, which the Timebase section restates, and no other latency moved.
+On the changes, `unit_corr` (seeds 1 and 2), `unit_sched` (seeds 1 to 3), `unit_dfe` (seeds 1 to 6), `track_words`, `track_all48`, `sim_track_nco_sum` and the top-level tests of the time base and registers pass, and the whole test list runs on them in CI.
+Between units, only the top port `m_axi_bresp_i` into the record writer's age count (`u_writer.age_q`) still misses at `327b437`, by 0.09 ns, and is listed as a known issue.
+
+The dump and latch merges at the top pick their round-robin winner on one-hot words, because with the index arithmetic of the release the latch merge's own grant path was 1.26 ns short by the netlist timing of the whole.
+
+### Layout
 
 The layout and its figures are in `syn/pnr/README.rst`.
 The block is laid out in two levels: every unit alone as a block, from one config and one SDC (`make pnr-units`, figures by `make pnr-unit-report`), then the top from the routed units, with its own registers between them (`make pnr-top`).
-The unit layouts of this release were run from the release RTL (`cc5ae3e`) with the block grid, which stops at Metal5 (TopMetal1 in the loop and the bit synchronization) and leaves TopMetal1 and TopMetal2 to the top.
+The unit grid stops at Metal5 (TopMetal1 in the loop and the bit synchronization) and leaves TopMetal1 and TopMetal2 to the top.
 Every unit laid out is routed with no unrouted net, no DRC fault from the router and no antenna fault, and its routed netlist is proved equal to its RTL.
-Eight units close setup and hold at both corners, the scheduler among them in 19 minutes; the loop (setup -0.013 ns at the slow corner, with an earlier form of the grid), the bit synchronization (setup -0.234 ns) and the record unit (hold -0.044 ns at the fast corner) do not.
-The attitude unit, added after the release, is laid out alone from the same config (`make pnr-unit UNIT=att`, two cores): setup +0.759 ns (slow) and +2.047 ns (fast), hold +0.409 ns and +0.139 ns, no DRC fault, antenna or unrouted net, 2.572 mm2 at 61.5 %, routed netlist proved. It is now in `PNR_UNITS`, but the top layout below was started without it.
-The top layout from the routed units (`make pnr-top`) started after the last unit and was stopped before it finished, in the macro placement of its 26 blocks on a die of 89.4 mm2, so the routes between units, the clock tree across the blocks, the top's use of TopMetal1 over the loop and bit synchronization and the proof of the routed top are not measured.
+At the release RTL (`cc5ae3e`) the snapshot, search and code generator closed setup and hold at both corners, and their RTL has not changed since.
+Every other unit was laid out again on its final RTL by `make pnr-unit UNIT=<unit>`, and each meets every target at both corners except the bit synchronization (setup -0.155 ns at the slow corner, a known issue): the front end with its blanker and notch sections, the engine and time base with the mended paths between units, the scheduler, register file and record unit with the aiding changes, the attitude unit, the aiding intake (setup +0.999 ns slow and +2.006 ns fast, hold +0.261 ns and +0.149 ns, 1.057 mm2 with four macros), and the loop with its new lock detectors and the aiding port (setup +0.007 ns slow and +1.540 ns fast, hold +0.280 ns and +0.104 ns, 8.877 mm2).
+The top layout (`make pnr-top`, 26 blocks on a die of 97.2 mm2, from the units at `da0e29f`) places its blocks from their sizes and reaches the global route in 15 minutes, but does not complete there: the wires between the blocks overflow the tracks over them (10.8 million tracks of overflow in the first routes, 7.7 million after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free and each unit's pins were placed without regard to its neighbors.
+Before the global route, the clock tree reaches its 1,792 sinks with 2.48 to 5.48 ns of latency, setup misses by 3.05 ns on placement estimates and hold is met at +0.020 ns, and the top's netlist after the clock tree was proved equal to its RTL with every unit a black box.
+The routes, the router's DRC, the antennas, the TopMetal1 check, the extracted slack at both corners, the proof of the routed top and the PDK's DRC of the top are therefore not measured, and `syn/pnr/README.rst` gives what the units' layouts must change.
+The aiding intake is in `PNR_UNITS` and has a place in the top's small column, but the top layout has not been run with it.
 The flat synthesized netlist of the earlier release passed `sys_reg_reset` from unknown values in the simulator, with every control output known on all 16,286 cycles after reset (`make gatelevel-synth`); the netlist with the units kept whole has not been run at gate level.
 
 ## Known issues
@@ -199,14 +248,17 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 
 | Item | Reason |
 | --- | --- |
-| Whole-design synthesis | meets the 12.5 ns clock by the estimate of the whole with each unit kept whole (+1.07 ns, `make synth-top`), but by the netlist timing before repair seven groups of paths between units miss, worst the register file into the time base's PPS edge sum (-3.16 ns), and the worst path inside a unit is the loop's lock detector sum (-4.01 ns); the paths between units are not mended in the RTL, and only the top layout would time them over the real routes |
-| Layout | the top from the routed units (`make pnr-top`) was stopped before it finished, in its macro placement, so the routes between units, the clock tree across the blocks, the top's use of TopMetal1 over the loop and bit synchronization and the proof of its routed netlist are not measured; with the block grid and the release RTL the loop misses setup by 0.013 ns (with an earlier form of the grid), the bit synchronization by 0.234 ns, and the record unit misses hold at the fast corner by 0.044 ns (`make pnr-unit-report`), while the new loop RTL closes at both corners in its own run; the time base, register file and record unit have not been laid out again since their changes; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
+| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.41 ns, `make synth-top` on `327b437`), and by the netlist timing before repair every path between units meets but the top port `m_axi_bresp_i` into the record writer's age count (-0.09 ns against the top's input delay); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
+| Layout of the top | the top from the routed units (`make pnr-top`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
+| Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.155 ns at best (`make pnr-unit UNIT=bsync` with the setup margin of the unit config; 0.234 ns without it), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
 | Attitude state in flops | the per-slot phases and rates (3,888 bits), the per-pair half-cycle states (2,880 bits) and slip histories (2,988 bits) of lmk_att are held in flops, each array under the 4,096-bit size of a macro, so most of the unit's 14,490 registers are state |
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
-| C/N0 at 25 dB-Hz | the closed-loop mean reads 2.1 to 7.8 dB low at 25 dB-Hz at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms, because the loop slips at that level (2 to 18 half cycles per run) and the prompt holds less power than the signal; from 30 dB-Hz up every length reads within 2 dB, so the C/N0 campaign of `make loop-targets` fails on the 25 dB-Hz points |
+| C/N0 at 25 dB-Hz | the closed-loop mean reads 2.0 to 7.8 dB low at 25 dB-Hz at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms (best figures in the table above, `make loop-targets`), so the C/N0 campaign fails on those points; the estimator alone reads within 1.3 dB of 25 dB-Hz at every length on phase-true prompts (`make test-one TEST=py_loop_bounds`), and each of the five low runs slipped (2, 18, 24, 99 and 9 half cycles) and held no lock over its last 200 ms, so the loss is the loop's and not the estimator's; from 30 dB-Hz up every length reads within 2 dB on the campaign's seed 1, while seeds 2 and 3 of the same campaign (`+ONLY=cn0 +SEED=<n>`) read GPS 20 ms at 30 dB-Hz 18.1 dB-Hz on seed 3 after slips, and every other point from 30 dB-Hz up within 2 dB |
+| C/N0 after a length change at the top level | `sim_loop_cn0_lock_5ms` passes in the simulator on seed 1, but only just: slot 15, moved from 1 ms to 5 ms on a bit edge at 45 dB-Hz, reads 39.5 to 43.0 dB-Hz from its third to its 36th dump at 5 ms and comes within 2 dB 37 dumps after phase lock (43.07, 43.14 and 43.25 dB-Hz), while slot 14 does so from 6 dumps; the closed-loop bench with the same change settles by 17 dumps (GPS) and 34 dumps (GLONASS) in all but one of 40 runs (`make loop-targets`, change campaign), and the magnitudes of slot 15's 5 ms prompts change from dump to dump more than white noise gives (lag-one correlation about -0.5 over the few dumps logged), so a part of the top-level signal path at 5 ms is still not understood; the test now loads the GPS ring near 4 LSB of noise (shift 13), because the track bench's shift of 11 saturates it (about 16 LSB rms against -8 to 7) and reads 1 to 2 dB low already at 1 ms, and the other top-level tracking tests keep the shift of 11 |
 | `make test-full` | not run on the final design: a start on the final RTL was stopped after about 20 minutes with none of its runs ended, to leave the machine to the CI run (its 20 ms signal-loss run is about 500 ms simulated, the GLONASS time mark 520 ms, the 20 ms C/N0-at-lock run 640 ms and the attitude run at full length 0.8 s); the test list holds shorter runs of the signal-loss, C/N0-at-lock and attitude tests |
-| Loop-target figures | the campaigns and the two top-level runs of `make loop-targets` were run one at a time on the final loop RTL, from the bench and the list that the target uses, and not as the one command; the C/N0 campaign misses at 25 dB-Hz (above) |
-| Mutants that no test can kill | rows 3 and 129 are waived with their reasons in `dv/mutants/waivers.csv` (row 129 has no proof yet), and rows 4, 47, 49, 73, 94, 96, 102, 106, 113, 118, 127, 139, 145 and 146 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv`; rows 71, 72 and 111 left the table because their lines are gone, and row 140 because it does not build |
+| GLONASS meander at full length | `sim_loop_glo_meander` of `make test-full` fails: over 520 ms slot 22 decodes 36 of its 48 symbols right and 12 wrong, although the time mark is found, and the 90 ms run (`sim_loop_glo_meander_short`) failed with 2 of 4 wrong in an earlier run of the list; the slot's 1 ms FLL hand-off comes within about ten dumps of its start while the FLL-aided PLL still carries a few hertz of start error, the PLL alone lets that grow, and after the change to 20 ms an ambiguity step follows; a hand-off that also waits for two prompt angles in a row within 1/16 cycle passes both runs, but on the closed-loop bench it holds the FLL on at 1 ms until the length change at 30 dB-Hz, where the C/N0 campaign then loses about 4 dB to slips (GLONASS 10 ms seed 1 and 20 ms seed 2), and a rule on the mean of the two angles keeps the campaign but no longer mends the meander, so neither is in the design; the 35 ms run in the test list (`loop_glo_meander_quick`) passes |
+| Loop-target figures | `make loop-targets` fails on the C/N0 campaign at 25 dB-Hz (above); its other campaigns pass, the aided campaign, bounds and transmission-time runs on `2b82b06` and the rest on `879c7b3`, whose loop RTL is that of `2b82b06` |
+| Mutants that no test can kill | rows 3 and 129 are waived with their reasons in `dv/mutants/waivers.csv` (row 129 on its reasoning alone), and rows 4, 47, 49, 73, 94, 96, 102, 106, 113, 118, 127, 139, 145, 146, 152, 157 and 158 are proved equivalent by the proofs named in `dv/mutants/equivalent.csv`; rows 45, 71, 72, 111 and 150 left the table because their lines are gone, and row 140 because it does not build |
 | Code loop settling | the slow DLL integrator that removes the rounding bias settles with a time constant of about 4.5 s, so the mean code error at 45 dB-Hz reaches 18 ns (GPS) and 34 ns (GLONASS) over 500 ms while the standard deviation stays within the target |
 | A refused loop commit for a slot disabled with its dump still queued | raises an error record and the refused flag, as the connections section states (design review R4-10) |
 | Bit synchronization corners | the three corners (a mode commit across the epoch wrap, a re-arm with a commit in flight, a full symbol record queue) are checked in the unit testbench; only the first is reached at the top level |
@@ -215,14 +267,17 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Error code 7 | a dump dropped by a full loop queue reaches the record unit only in the record proof and the loop's unit testbench, because the budget keeps the queue from filling at the top level |
 | Sticky flags not reached at the top level | FAULT needs a double-bit error in the slot context, which no pin can plant, and RESYNC_LOST cannot arise from the pins because every round replays the newest block; both are checked in the scheduler's unit testbench only |
 | Scheduler unit testbench start state | the scheduler's unit testbench starts from zeroed state; the random start state is checked at the top level in the simulator only (sim_sys_random_start) |
-| Attitude test during roll (`track_att_roll`) | 35.5 ms simulated: the 270 DIFF records equal the model's, the loops lock, the half-cycle state is decided and right, the planted slip, the disabled slot and its new clone are flagged and the reset in mid-walk passes, but 37 of 495 unflagged results lie 0.020 to 0.028 cycle off the geometry against the 0.02 cycle target, a bias that grows slowly on five pairs during the roll; the run took about 17 minutes on a loaded machine, over the 10 minutes planned for CI, and the full-length run (`make test-full`) has not been run; listed in `dv/tests/known_issues.txt` |
-| C/N0 loss with a tone 20 dB above the noise | 4.1 dB in the GPS band against the 3 dB target (`track_dfe_tone20`); the floating-point notch on the same 4-bit input loses 4.2 dB, so the loss comes from the quantization of the tone at full-scale loading, as in the 30 dB case |
+| Attitude differences after a slot starts | the first dump of a new or cloned slot steps its carrier by the whole of one prompt angle, which the other satellites' cross-correlation puts up to 0.04 cycle apart between the two slots of a pair in the roll test, and the PLL takes time to work that off, so `track_att_roll` holds the differences to the 0.02 cycle target only from 15 ms after the clones (TIC 14 of 19) on the attitude profile of the attitude section; with the pull-in profile the FLL also leaves up to 1.5 Hz that the 15 Hz PLL works off over about 100 ms; the full-length run of `make test-full` has not been run with this test |
+| C/N0 loss with a tone 20 dB above the noise | the 3 dB target is met only once software widens the AGC's dead band (the tone setting of the front-end section); with a dead band of 7 around a 10 % target one gain step carries the top-bin count across the band, the gain toggles in almost every window, the 0.5 dB modulation of the tone passes the notch, and the GPS band loses 4.1 dB (`track_dfe_tone20_default`), of which the quantization error of the input accounts for 1.5 dB; the AGC does not change its setting by itself when a section engages |
+| Aiding intake ledger not proved | the proof `lmk_aid_intake` shows the ready rule, the FIFO level, single exits and held, checked drain writes with their bound, but not that no message is lost, duplicated or reordered: the checker's chosen-message properties stay out of it, because PDR left the bits of the drain write undecided after 20 minutes even on a copy with a FIFO of four messages (see `formal/README.rst`); the order and contents are checked in simulation by the top-level ledger of `dv/tb/lmk_aid_props.sv` and by `unit_aid` |
+| Arming from truth during roll | the search bench's arm from truth during the roll (`truth` of `lmk_acq_bench`, used by the clone-during-roll tests and the aided clone) takes the carrier and code phases of the rolling antenna but the carrier and code rates of the body, without the antenna's motion (up to 3.3 Hz at 4 rpm on the 3 m body, scaled by the sine of the satellite's angle off the roll axis), so those slots start with that rate error and the loop pulls it in; the attitude test's sources take their rate from the roll's truth |
+| Loop timing margin | the loop with the aiding port meets the clock by 0.005 ns on the synthesis estimate (`make synth-loop`) and by 0.007 ns at the slow corner in its own layout (`make pnr-unit UNIT=loop`), and its netlist timing before repair misses by 2.06 ns, so a small change of the loop can take it past the clock |
+| Single C/N0 readings | the mean reading meets the 2 dB of the loop section, but about 12 % of single readings 40 pairs after a restart lie outside 2 dB at 45 dB-Hz and 5 ms on phase-true prompts (`make test-one TEST=py_loop_bounds`), so software that acts on one reading sees that spread |
 | Mutant script | `scripts/mutants.py relocate` moves a row to any single line with the same text, even with other lines around it, and a row that names a seed missing from the test list stops the whole run at its baseline; the mutant run takes every test in the simulator, while the list runs most of them in Verilator |
 | Front-end bench stimulus | the AGC runs of `unit_dfe` now draw samples from three or four steps so that every offset reaches the top histogram bin in both simulators, so the narrowest sample spreads (one or two steps) are no longer driven |
 | Release equality at the start | with both features off the first 4 GPS and 7 GLONASS band samples after reset differ from release 1.0, because a mixer word written before the first strobe takes effect 16 samples after the first of the eight zero samples ahead of sample 0, as the mixer rule states |
 
-
-## Layout
+## Repository layout
 
 | Folder | Contents |
 | --- | --- |
