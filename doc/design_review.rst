@@ -233,4 +233,4 @@ A test of the test list runs alone with ``make test-one TEST=<name>``, a longer 
      - The slip test of the attitude pairs on the second difference of three TICs: at 4 rpm a 3 m baseline gives about 2 cycles of second difference at 1 s spacing, and uneven or skipped TICs flag a steady pair, so no threshold separates a slip from the roll.
      - medium
      - The change of difference since the pair's previous walk is compared with the trapezoid of the two latched rate differences times the actual spacing, against a programmed threshold.
-     - track_att_roll (a planted slip flagged at the next TIC), ``make test-full`` track_att_roll_full (uneven TIC spacing of 0.2 s then 0.1 s and a skipped TIC during the roll, flagging nothing; its last run did not finish, so this case is not yet shown at full length)
+     - track_att_roll (a planted slip flagged at the next TIC), ``make test-full`` track_att_roll_full (uneven TIC spacing of 0.2 s then 0.1 s and a skipped TIC during the roll, flagging nothing; its last run did not finish, so the case is shown only by unit_att, which runs uneven and skipped TICs over seconds of roll on the unit)
