@@ -1,5 +1,7 @@
 [options]
-timeout 1800
+# About 6 minutes alone, but CI runs the proofs beside the test list at the lowest priority, and
+# this one started before the list's long tests and did not end within 30 minutes there.
+timeout 3600
 mode prove
 
 [engines]
