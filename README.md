@@ -104,6 +104,8 @@ Figures are from the last run of each target, and a row or paragraph names the c
 | Search of 2,046 hypotheses by 41 bins over 4 ms | 5,368,874 cycles from the start write to the search interrupt at the top level (5,368,895 in the unit testbench), true cell found | 5.5 M cycles | `make acq-targets` |
 | Clone onto the neighboring antenna during 4 rpm roll | phase lock 5.20 ms after the target starts, every record equal to the clone model's, no jump in the epoch count | 20 ms | `make acq-targets` |
 | Attitude differences during 4 rpm roll, noiseless, 36 pairs | every DIFF record equal to the model's, the 209 results from 15 ms after the clones within 0.0163 cycle of the geometry, half-cycle state decided and right, the planted slip, the disabled slot and its new clone flagged, reset in mid-walk passed (23.5 ms simulated, 367 s of one core on a plain build and 479 s on a coverage build) | 0.02 cycle | `make test-one TEST=track_att_roll` |
+| Attitude unit alone, driven from the model's latches and dumps | 50 TICs and 52 walks per seed, 1,811 results and 445 DIFF records equal to the model's, 20 uneven and skipped TICs over 2.7 s of roll with no slip flagged, the slip and half-cycle logic at their limits, 2 seeds | bit-exact | `make test-one TEST=unit_att` |
+| C/N0 after a length change at the top level, GPS 45 dB-Hz, 1 ms to 5 ms on a bit edge | the changed slot reads 43.07 to 43.25 dB-Hz from 37 dumps after phase lock, within 2 dB, and every loop word equals the model's; the slot that only takes its first carrier step settles from 6 dumps | within 2 dB 40 dumps after phase lock | `make test-one TEST=sim_loop_cn0_lock_5ms` |
 | Acquisition to tracking handover | found in a full-window search, armed from the result, phase lock 3.48 ms after the start block | locks | `make acq-targets` |
 | Loops closed by the host model | software-loop slots hold lock over the last 50 ms of a 60 ms run, records bit-exact (run before the registered unit boundaries; the 20 ms version is in the test list) | lock over 50 ms | `make test-full` |
 | Bit-exact dumps, partials and TIC latches, 48 slots of GPS and GLONASS on four antennas, against the reference model | no mismatch over 4.35 ms, every measurement record of a TIC on the same sample | bit-exact, zero skew | `make test-one TEST=track_all48` |
@@ -112,6 +114,7 @@ Figures are from the last run of each target, and a row or paragraph names the c
 | Aiding that goes stale, returns and is disabled, GPS slot in its pull-in | each event moves the committed carrier rate by exactly the filter's own change of F (12.1, -5.8 and -4.6 Hz) against an aid of 2.1 kHz, one AID_STALE interrupt | bumpless | `make test-one TEST=aid_stale` |
 | Aiding drops and re-arm | each drop case counted by its reason with one error record of code 9; after a disable and an arm, 10 messages of the old satellite and 2 of the idle generation all GEN drops, 3 IDLE drops while idle, no aid on the new generation before its own messages | none applies | `make test-one TEST=aid_drops`, `make test-one TEST=aid_rearm` |
 | Clone of an aided slot during 4 rpm roll | phase lock 9.15 ms after the target starts, its first commit aided from the copied record, every record equal to the model's | 20 ms | `make test-one TEST=aid_clone_roll` |
+| Reset in mid-stream on the aiding port | TREADY first high 52 cycles after the reset's release, the first beat taken in that cycle, the message for the now idle slot dropped and counted, the aided records after it equal to the model's | as the inertial aiding section states | `make test-one TEST=aid_reset` |
 | Fixed-point loss of the front end against floating point at 45 dB-Hz | 0.08 to 0.12 dB | 1.5 dB | `make test-one TEST=py_bounds` |
 | Front end with blanking and notching off | every ring sample of the four antennas equal to the reference model's and to release 1.0's, 26 cycles later, apart from the first 4 GPS and 7 GLONASS band samples, which run on the mixers' reset word (1.5 ms) | bit-exact, shifted by the stated latency | `make test-one TEST=track_dfe_off_exact` |
 | Tone 30 dB above the input noise | engaged 0.67 ms (GPS band) and 0.59 ms (GLONASS band) after the first strobe, 66.5 and 65.6 dB at the tone at 1 ms; C/N0 loss 12.4 dB (GPS) and 8.6 dB (GLONASS) against 12.0 and 9.3 dB for the floating-point notch on the same input, of which the 4-bit quantization error of the input alone costs 5.5 and 7.3 dB, with the AGC at a 10 % target changing the gain word between 458 of 463 reads one AGC window apart | engage and 30 dB within 1 ms, loss within 1 dB of the floating-point notch | `make test-one TEST=track_dfe_tone30` |
@@ -119,6 +122,9 @@ Figures are from the last run of each target, and a row or paragraph names the c
 | The same tone with the AGC at the setting of the other front-end tests (10 % target, dead band 7) | C/N0 loss 4.08 dB (GPS) and 2.54 dB (GLONASS), 4.15 and 2.63 dB for the floating-point notch; the gain word changes between 453 of 463 reads one AGC window apart, the tone at 5.5 LSB, and the quantization error alone costs 1.53 and 1.86 dB | given beside the row above | `make test-one TEST=track_dfe_tone20_default` |
 | Pulses of 10 us at 10 % duty, 40 dB above the noise, blanked | C/N0 loss 1.12 to 1.19 dB (GPS) and 1.13 to 1.16 dB (GLONASS) | 1.5 dB | `make test-one TEST=track_dfe_pulses` |
 | Tone 30 dB and the pulse train together | tone attenuated by 70.6 dB over 2 ms of pulses | 24 dB | `make test-one TEST=track_dfe_tone_pulses` |
+| Front-end fields changed while samples run (notch modes, frequencies, radius, step, thresholds, the blanker and a mixer word, at random times) | 114 changes over 3.5 ms, 104,896 ring samples of each antenna equal to the model's, BLANK_COUNT equal to the model's | bit-exact | `make test-one TEST=track_dfe_changes` |
+| Reset of the front end in mid-traffic, first access after it | 35,904 ring samples before and 24,000 after the reset on each antenna equal to the model's | bit-exact | `make test-one TEST=track_dfe_reset` |
+| Notch section at its limits (pole radius, step, frequency at plus and minus half the input rate, saturation, blanked samples, mode changes) | 123,197 outputs per seed equal to the section's model, 3,470 saturated, 2,672 blanked, 735 mode changes, 2 seeds | bit-exact | `make test-one TEST=unit_notch` |
 | Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (19 checks) | | `make test-one TEST=py_loop_bounds` |
 | Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | | `make test-one TEST=py_codes` |
 | Aiding intake, random stream with bad framing, dead slots, stalls of the loops and a reset in mid-stream, against a cycle model of the inertial aiding section | no mismatch of TREADY, level, drain port, generations, counters or drop pulses in 2 seeds of 150,000 cycles; every line and branch of lmk_aid reached | | `make test-one TEST=unit_aid` |
@@ -151,10 +157,10 @@ The loop section states no profile for 25 dB-Hz, so the campaign keeps its profi
 
 | Check | Figure | Target |
 | --- | --- | --- |
-| Test list | 121 entries on coverage builds: 118 pass and 3 fail as listed known issues (`sim_loop_cn0_lock_5ms`, `track_dfe_tone20`, `track_att_roll`); the whole CI run took 28 minutes on eight cores, with the proofs and the mutants beside the test list, and 34 minutes in an earlier run that shared the machine with the loop campaigns | `bash .ci/run` (coverage run) |
-| Line and branch coverage of the RTL | 98.8 % of lines and 97.4 % of branches, every unit at 95 % or more of both (the attitude unit 100 % and 99.3 %, the front end 99.6 % and 98.4 %, the loop 96.8 % and 97.3 %); 62 of 66 cover points hit and the other four listed with their reasons in `dv/coverage/cover_points.txt`; from the coverage files of the second CI run, with the two failing known-issue tests run again to their end as the runner now runs them | `bash .ci/run` (the same checks as `make coverage`) |
-| Formal proofs | 22 of 22 pass, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, and fourteen proofs of mutants equal to the design | `make formal` |
-| Mutants | 125 rows across all twelve units (at least ten in the scheduler, engine, loop, bit synchronization, record unit, search, front end and attitude unit, six in the others, 86 in control logic): 109 killed, 14 proved equivalent, 2 waived with their reasons, none surviving | `make mutants` |
+| Test list | 131 entries on coverage builds, all passing, none listed as a known issue; the CI run took 45 minutes on eight cores shared with other runs, and the aiding intake's proof ran out of its 30 minutes there at the lowest priority beside the list (it proves in about 6 minutes alone), so its limit is now an hour | `bash .ci/run` (coverage run) |
+| Line and branch coverage of the RTL | 98.6 % of lines and 97.1 % of branches, every unit at 93.8 % or more of both (the aiding intake 100 % and 100 %, the attitude unit 100 % and 99.3 %, the front end 99.6 % and 98.8 %, the loop 96.7 % and 95.9 %, the time base's branches the lowest); 65 of 69 cover points hit and the other four listed with their reasons in `dv/coverage/cover_points.txt` | `bash .ci/run` (the same checks as `make coverage`) |
+| Formal proofs | 28 proofs, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, the aiding intake's ready rule, level, exits and drain bound, the blanker's window flags and the DC removal's shift, and seventeen proofs of mutants equal to the design; 27 passed in the CI run and the aiding intake's proof timed out there beside the list and passed alone in about 6 minutes (`sby -f formal/lmk_aid_intake.sby`) | `make formal` |
+| Mutants | 135 rows across all thirteen units (at least ten in the scheduler, engine, loop, bit synchronization, record unit, search, front end and attitude unit, six in the code generator, time base, register file and snapshot, five in the aiding intake with six more on the loop's aiding lines; 92 in control logic): 116 killed, 17 proved equivalent, 2 waived with their reasons, none surviving | `make mutants` (in the CI run) |
 | Equivalence of each unit's synthesized netlist with its RTL | 13 of 13 proved on the final RTL, the SRAM macros compared at their pins (see below) | `make equiv` |
 | Elaboration with the chip rules | no latch, loop, undriven or multiply driven net | `make elab` |
 
