@@ -6,6 +6,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -83,12 +84,15 @@ def run(cmd, log, timeout, cwd=ROOT, nice=0):
     start = time.time()
     if nice and shutil.which("nice"):
         cmd = f"nice -n {nice} {cmd}" if isinstance(cmd, str) else ["nice", "-n", str(nice), *cmd]
+    # Each run leads its own process group, so a time-out stops the simulator under the shell too.
     with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                shell=isinstance(cmd, str), start_new_session=True)
         try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
-                                  shell=isinstance(cmd, str))
-            code = proc.returncode
+            code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             out.write(f"\nwall-clock time-out after {timeout} s\n")
             code = -1
     return code, time.time() - start
