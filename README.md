@@ -261,7 +261,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
 | C/N0 at 25 dB-Hz | the closed-loop mean reads 2.0 to 7.8 dB low at 25 dB-Hz at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms (best figures in the table above, `make loop-targets`), so the C/N0 campaign fails on those points; the estimator alone reads within 1.3 dB of 25 dB-Hz at every length on phase-true prompts (`make test-one TEST=py_loop_bounds`), and each of the five low runs slipped (2, 18, 24, 99 and 9 half cycles) and held no lock over its last 200 ms, so the loss is the loop's and not the estimator's; from 30 dB-Hz up every length reads within 2 dB on the campaign's seed 1, while seeds 2 and 3 of the same campaign (`+ONLY=cn0 +SEED=<n>`) read GPS 20 ms at 30 dB-Hz 18.1 dB-Hz on seed 3 after slips, and every other point from 30 dB-Hz up within 2 dB |
 | C/N0 after a length change at the top level | `sim_loop_cn0_lock_5ms` passes in the simulator on seed 1, but only just: slot 15, moved from 1 ms to 5 ms on a bit edge at 45 dB-Hz, reads 39.5 to 43.0 dB-Hz from its third to its 36th dump at 5 ms and comes within 2 dB 37 dumps after phase lock (43.07, 43.14 and 43.25 dB-Hz), while slot 14 does so from 6 dumps; the closed-loop bench with the same change settles by 17 dumps (GPS) and 34 dumps (GLONASS) in all but one of 40 runs (`make loop-targets`, change campaign), and the magnitudes of slot 15's 5 ms prompts change from dump to dump more than white noise gives (lag-one correlation about -0.5 over the few dumps logged), so a part of the top-level signal path at 5 ms is still not understood; the test now loads the GPS ring near 4 LSB of noise (shift 13), because the track bench's shift of 11 saturates it (about 16 LSB rms against -8 to 7) and reads 1 to 2 dB low already at 1 ms, and the other top-level tracking tests keep the shift of 11 |
-| `make test-full` | run on `2b82b06` (three at a time, beside other runs): `sim_loop_host_closed`, `sim_loop_pull_in`, `sim_loop_gps_bitsync`, `sim_loop_gps_bitsync_short`, `sim_loop_low_cn0`, `sim_loop_signal_loss_1ms_full`, `sim_loop_signal_loss_20ms_full` and `sim_loop_cn0_lock` pass (440 to 2,321 s each), `sim_loop_glo_meander` and `sim_loop_glo_meander_short` fail (see the GLONASS meander above), and `track_att_roll_full` did not finish: after about an hour it had reached its first TIC, 5 ms into the 0.8 s run, so the uneven and skipped TICs at full length are not checked; the attitude unit's walk changed after this run (`156d0ae`), and `track_att_roll` passes on it |
+| `make test-full` | run on `2b82b06` (three at a time, beside other runs): `sim_loop_host_closed`, `sim_loop_pull_in`, `sim_loop_gps_bitsync`, `sim_loop_gps_bitsync_short`, `sim_loop_low_cn0`, `sim_loop_signal_loss_1ms_full`, `sim_loop_signal_loss_20ms_full` and `sim_loop_cn0_lock` pass (440 to 2,321 s each), `sim_loop_glo_meander` and `sim_loop_glo_meander_short` fail (see the GLONASS meander above), and `track_att_roll_full` did not finish: it had reached about 277 ms of its 0.8 s when it was stopped after 105 minutes, so the uneven and skipped TICs at full length are not checked at the top level; the attitude unit's walk changed after this run (`156d0ae`), and `track_att_roll` passes on it |
 | GLONASS meander at full length | `sim_loop_glo_meander` of `make test-full` fails: over 520 ms slot 22 decodes 36 of its 48 symbols right and 12 wrong, and `sim_loop_glo_meander_short` 2 of 4 wrong, while every record and loop word equals the model's and the bit and meander edges and the time mark are found; the slot, armed 10 Hz off on the pull-in profile, is moved to 20 ms by the bit synchronization about 40 ms after the arm, with about 3.4 Hz of the offset pulled in, because a declared bit edge commits the length with no lock condition, and its phase error then stays above a quarter cycle for six 20 ms dumps, where the ambiguity count turns the symbols of epochs 1560 to 1679; the 1 ms FLL hand-off, set within about ten dumps of the start, adds to this, and a hand-off that also waits for two prompt angles in a row within 1/16 cycle passes both runs, but on the closed-loop bench it keeps the FLL on at 1 ms up to the length change at 30 dB-Hz, where the C/N0 campaign then loses about 4 dB to slips (GLONASS 10 ms seed 1 and 20 ms seed 2), and a rule on the mean of the two angles keeps the campaign but no longer mends the meander, so neither is in the design; the 35 ms run in the test list (`loop_glo_meander_quick`) passes, and the GPS bit synchronization runs end without phase lock too (48.7 and 36.8 dB-Hz) though their symbols are right |
 | Attitude run at full length | `track_att_roll_full` runs 8 TICs, while its planted slip, disabled slot, new clone and offset write sit at TICs 11 to 17, so at full length it checks only the geometry, the uneven spacing and the skipped TIC; it did not finish in its last run (277 ms of 0.8 s after 105 minutes on a loaded machine) |
 | C/N0 reading after a loss | the lock flags clear within the bound, but the C/N0 reading falls slowly: at 20 ms it stays at 24.8 to 25.5 dB-Hz over the 300 ms watched after the signal goes, against about 17 dB-Hz for noise alone, and at 1 ms it stays above 26 dB-Hz for about 140 dumps after both flags cleared (`sim_loop_signal_loss_20ms_full` and `sim_loop_signal_loss_1ms_full` of `make test-full`, from the model's trace, which the records equal); the tests check the flags only |
