@@ -125,7 +125,7 @@ Figures are from the last run of each target, and a row or paragraph names the c
 | Front-end fields changed while samples run (notch modes, frequencies, radius, step, thresholds, the blanker and a mixer word, at random times) | 114 changes over 3.5 ms, 104,896 ring samples of each antenna equal to the model's, BLANK_COUNT equal to the model's | bit-exact | `make test-one TEST=track_dfe_changes` |
 | Reset of the front end in mid-traffic, first access after it | 35,904 ring samples before and 24,000 after the reset on each antenna equal to the model's | bit-exact | `make test-one TEST=track_dfe_reset` |
 | Notch section at its limits (pole radius, step, frequency at plus and minus half the input rate, saturation, blanked samples, mode changes) | 123,197 outputs per seed equal to the section's model, 3,470 saturated, 2,672 blanked, 735 mode changes, 2 seeds | bit-exact | `make test-one TEST=unit_notch` |
-| Fixed-point error of the loop arithmetic against floating point | within a tenth of each target (19 checks) | | `make test-one TEST=py_loop_bounds` |
+| Fixed-point error of the loop arithmetic against floating point, and the loop and C/N0 arithmetic on phase-true prompts | 28 of 28 checks within their bounds | | `make test-one TEST=py_loop_bounds` |
 | Code chips of GPS PRN 1 to 37 and the GLONASS code | every chip checked, 38 of 38 codes | | `make test-one TEST=py_codes` |
 | Aiding intake, random stream with bad framing, dead slots, stalls of the loops and a reset in mid-stream, against a cycle model of the inertial aiding section | no mismatch of TREADY, level, drain port, generations, counters or drop pulses in 2 seeds of 150,000 cycles; every line and branch of lmk_aid reached | | `make test-one TEST=unit_aid` |
 
