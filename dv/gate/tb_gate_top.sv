@@ -8,7 +8,7 @@ module tb_gate_top;
   // CONTROL OUTPUTS
   // Handshakes, interrupts, the pulse per second and the gain words. Addresses, data, strobes and
   // responses count only under their valid, so they are left out.
-  localparam int unsigned CONTROL_W = 4 * 6 + 5 + 3 + 4 + 1;
+  localparam int unsigned CONTROL_W = 4 * 6 + 5 + 3 + 1 + 4 + 1;
 
   logic [CONTROL_W-1:0] control;
 
@@ -22,6 +22,7 @@ module tb_gate_top;
     bench.axi_if.awvalid,
     bench.axi_if.wvalid,
     bench.axi_if.bready,
+    bench.tb_if.aid_tready,
     bench.tb_if.irq,
     bench.tb_if.pps
   };
