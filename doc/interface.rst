@@ -22,6 +22,8 @@ While the block is in reset:
 * no AXI port accepts or issues a transfer (every ready and valid output is low),
 * ``fe_gain_o`` is 0, as the front end section gives for the gain after reset, and ``irq_o`` and ``pps_o`` are low.
 
+``rst_ni`` is also the reset of the AXI4-Lite slave and the AXI4 master, so their peers must be reset with it, as the AXI reset rule requires, and no transfer or response may cross a reset on these ports.
+
 After reset the scheduler writes a valid all-zero codeword into every context word (32 cycles), and the register slave holds its ready outputs low until that is done.
 Every slot is then idle, every register holds its reset value and software must configure the block again.
 Memory contents other than the context (the record FIFO) are not initialized and are never read before they are written.
@@ -164,13 +166,13 @@ Errors
    * - Ring overrun
      - counted, error record, error interrupt, running slots skip the missed blocks with the invalid flag
    * - Strobe mismatch
-     - STROBE_ERR bit, error record, error interrupt
+     - STROBE_ERR bit, error interrupt, and an error record unless another antenna's flag is already set
    * - Record FIFO full
      - record dropped, counted per type, sequence gap, error interrupt
    * - AXI write error response
      - writer stops, sticky stopped status, error interrupt until software restarts the ring
-   * - Invalid slot parameter at arm
-     - SLVERR, slot unchanged
+   * - Invalid slot parameter or start block at arm
+     - SLVERR and the refused flag, shadow words cleared, slot otherwise unchanged
    * - Slot disabled mid-integration
      - no further dumps, accumulators discarded, one DISABLED status record
    * - Event faster than its tag queue

@@ -402,13 +402,13 @@ ENABLE is read at every step, so at a change of ENABLE up to eight samples are c
      - 6, 7, 8
 
 A window is 2^(8 + agc_window) strobes, and the first window starts with input sample 0.
-The window length is compared with a strobe counter at every strobe, so a change of agc_window applies to the running window, and a window already past the new length ends at the next strobe.
+The window length is compared with a strobe counter at every strobe, using agc_window as it stands in the cycle after the strobe, so a change of agc_window applies to the running window, and a window already past the new length ends at the next strobe.
 Counts saturate at 2^18 - 1, which only windows of agc_window 9 or more can reach.
 
 When the strobe of the last sample of a window is in cycle t:
 
 * status_o.hist shows the counts of that window (including the last sample) from cycle t + 2 until the next window ends, and the counts restart from 0 with the next sample
-* in automatic mode the gain steps once, and the new gain appears on gain_o and status_o.gain in cycle t + 3
+* in automatic mode (agc_manual clear in cycle t + 2) the gain steps once, and the new gain appears on gain_o and status_o.gain in cycle t + 3
 
 The step compares the top bin count c3 with agc_target and agc_deadband:
 

@@ -554,7 +554,7 @@ The dump that initializes a slot (stage EMPTY, a newer generation or the clone's
 * C0 and R0 take the dump's code and carrier rates.
 * PP = PN, EP = ep, K = 0, S2 = 0, S1 = s, with s = ep >>> 4 the prompt's argument as a carrier step (ep from V(PN.I << 2, PN.Q << 2) as in the PLL rule).
 * The averages, V, HS, CN0, PH, G, PM, the lock flags and the timer are set as the lock-detector rules state, NL = 0, and the stage becomes PRIME.
-* W = 0 and RC = 0 before the code rules are applied, so the code rate is c with t = 0.
+* W = 0, RC = 0 and t = 0, and W takes no increment on this dump, so c = (C0 << 16) + a.
 * The window shows eU = ep, DF = 0 and this dump's DD.
 * The commit carries F, the code rate and code step from c, and the step s.
 

@@ -156,7 +156,7 @@ STATUS
 ~~~~~~
 
 A slot status (``status_code_e``) from the scheduler, such as a disable, a missed start, a fault or a lost resynchronization.
-slot is its slot, flags hold generation and band, sample_time is bits 47 to 0 of the dump's sample time (the input sample of the block at which the status was raised), and aux is the status code.
+slot is its slot, flags hold generation and band, sample_time is bits 47 to 0 of the dump's sample time (the input sample of the block at which the status was raised), and aux is the status code: 1 DISABLED, 2 START_MISSED, 3 FAULT, 4 RESYNC_LOST.
 Word 0 is the dump's epoch count. Words 1 to 11 are zero.
 
 MEAS
@@ -247,7 +247,7 @@ sample_time is the intake's sample counter (see Sample time).
      - scheduler, GLONASS ring overrun
    * - 2
      - ERR_STROBE
-     - front ends, new strobe mismatch
+     - front ends, a rise of the OR of the antennas' strobe mismatch flags
    * - 3
      - ERR_CTX_DOUBLE
      - scheduler, double-bit context error
@@ -362,6 +362,7 @@ It starts a burst for the oldest FIFO record not yet issued when all of these ho
 * fewer than four bursts are in flight,
 * (I + 1) mod size is not rd_index.
 
+A burst is issued in the cycle in which these conditions hold, and its AWVALID rises in the next cycle.
 The burst writes ring entry I at address base + 64 I, and I then advances modulo size.
 Its write data follows in order through a register, from the cycle after AWVALID rises at the earliest, and may start before AWREADY.
 The write index advances by one, modulo size, at the end of each cycle that takes an OKAY response for a burst issued since the last restart.
@@ -399,7 +400,7 @@ Error responses
 ~~~~~~~~~~~~~~~
 
 A SLVERR or DECERR response sets ``status_o.stopped`` and asserts ``axi_error_o`` for one cycle.
-The writer issues no further bursts, but finishes the data of bursts already issued.
+No burst is issued from the cycle that takes the error response on, but the writer finishes the data of bursts already issued.
 The record of the failed burst is dropped, and so is the record of every response taken while stopped or while a restart is in progress, whatever that response is. W does not move for them.
 Records in the FIFO that were not issued stay there and are written after the restart.
 
@@ -407,7 +408,7 @@ Restart
 ~~~~~~~
 
 A ``restart`` pulse starts a restart, and a pulse during a restart has no further effect.
-From the pulse on no new burst is issued, and responses no longer move W.
+No burst is issued from the cycle of the pulse on, and from that cycle responses no longer move W.
 The restart completes in the first cycle in which no burst is in flight, so every issued burst has finished its data and taken its response. Each of those records is dropped.
 On completion W and I become 0 and ``stopped`` is cleared.
 Software should set ``rd_index`` to 0 before the pulse, so the ring is empty afterwards.

@@ -40,7 +40,7 @@ SLVERR is returned for:
 * an address that is not mapped,
 * a misaligned address (bits 1 and 0 not zero),
 * a write to an RO register,
-* a write that breaks a rule given with its register below (a TIC period or a ring size below its minimum, a capture length above its maximum, a slot command without exactly one bit set, a strobe low in a write to a register of the loops, bit synchronization or lmk_att),
+* a write that breaks a rule given with its register below (a TIC period or a ring size below its minimum, a capture length above its maximum, a slot command without exactly one bit set, a strobe low in a write to a slot-window register of the loops or bit synchronization, or to a register of lmk_att),
 * a slot access that the scheduler, the loops or bit synchronization refuses.
 
 A refused write changes nothing.
@@ -136,7 +136,7 @@ A mismatch that persists after STROBE_ERR is cleared keeps the flag set, so it r
      - 2
    * - 5
      - SLOT_STOP
-     - a slot status record written (start missed, fault, resync lost, disabled)
+     - a slot stopped on a missed start or a lost resynchronization
      - 2
    * - 6
      - LOCK
@@ -1952,7 +1952,7 @@ MODE holds the MODE_FIELDS layout in the low half and the target in the high hal
    * -
      - 3
      - REFUSED
-     - a commit was refused
+     - a commit or an arm was refused
    * -
      - 4
      - FAULT

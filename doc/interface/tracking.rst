@@ -58,6 +58,7 @@ Arming
   The host writes the PARAM word and the state words CARR, RATES, CODE and CTRL, then writes ARM.
   The state describes the slot at the first sample of its start block.
   Of CTRL the engine takes chip, ms_in_bit, int_len, spacing, partial, wipe and profile, and ignores the other fields.
+  Its dump_cnt and part_cnt read back as written until the slot's first epoch sample loads them.
   The arm is refused with SLVERR if the slot is neither idle nor faulted (a faulted slot is accepted once its fault record is written), if a parameter is invalid (GPS PRN outside 1 to 37, int_len outside 1 to 20, partial not below int_len, ms_in_bit above 19, chip not below the code length), or if the start block is not at least two blocks of its band after the newest complete block of that band.
   An arm clears the three shadow words, even when it is refused, so a shadow word with an uncorrectable error can be repaired.
   An accepted arm increments the slot's four-bit generation, clears both request numbers and sets the state to armed.
@@ -68,7 +69,7 @@ Start
   If the bus block is already past the start block, the slot returns to idle, with the start-missed flag and a status record.
 
 Disable
-  A disable of an armed or running slot takes effect at the slot's next load.
+  A disable of an armed or running slot whose BVALID is first asserted on or before cycle 12 of the phase before the slot's own takes effect at that phase's load, and a later one at the next.
   The slot processes no further samples, its accumulators are discarded, it returns to idle and one status record (DISABLED) is written.
   A disable of an idle slot does nothing.
 
@@ -126,6 +127,7 @@ For each sample the engine does the following.
 5. Advance. The carrier phase adds the sign-extended carrier rate. The code fraction adds the code rate, carries into the chip, and the chip wraps from the code length to 0 with a carry into the epoch count.
 
 The totals are 32-bit two's complement and cannot overflow: I' and Q' are at most 96 in magnitude, and 20 ms of GLONASS are 400,000 samples.
+The code rate must not exceed 0.15 chip per band sample (644,245,094 in 2^-32 chip), so a block and a one-chip code step stay inside the engine's 16-chip code window.
 A dump carries the totals, the partial (zero with partial_valid clear when none was taken), the epoch count and the input sample of the epoch sample, the rates in effect after any update on that sample, the applied numbers after that sample, the integration length and profile of the integration that ended, the generation and the flags.
 A status record (disable, missed start, fault, lost resynchronization) carries the epoch count of the slot's context as it was loaded for the block, and the first input sample of that block.
 The dump leaves the engine after the slot's state has been written back.
