@@ -389,7 +389,7 @@ A burst is in flight from the cycle its AWVALID rises until its response is take
    * - WSTRB
      - all ones
    * - BREADY
-     - high from the first cycle after reset
+     - high from the first cycle after reset, driven by the top from the last stage of its reset synchronizer
 
 A burst never crosses a 4 KB boundary because it is 64 bytes long and aligned.
 Valid signals come from registers and held state, never combinationally from a ready.
@@ -468,10 +468,10 @@ Ports
      - in, out
      - rec_cfg_t, rec_status_t
      - ring configuration and status
-   * - m_axi_aw*, m_axi_w*, m_axi_b*
+   * - m_axi_aw*, m_axi_w*, m_axi_bvalid_i, m_axi_bid_i, m_axi_bresp_i
      - 
      - 
-     - AXI4 write master, 32-bit address, 64-bit data
+     - AXI4 write master, 32-bit address, 64-bit data, without BREADY
    * - rec_irq_o
      - out
      - 1
