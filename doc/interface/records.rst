@@ -360,7 +360,8 @@ It starts a burst for the oldest FIFO record not yet issued when all of these ho
 
 * ``enable`` is set, the writer is not stopped and no restart is in progress,
 * fewer than four bursts are in flight,
-* (I + 1) mod size is not rd_index.
+* (I + 1) mod size is not rd_index,
+* AWVALID is low, so no address waits for AWREADY.
 
 A burst is issued in the cycle in which these conditions hold, and its AWVALID rises in the next cycle.
 The burst writes ring entry I at address base + 64 I, and I then advances modulo size.
