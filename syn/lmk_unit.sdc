@@ -18,10 +18,10 @@ set_input_delay -clock clk -min 0.5 $data_inputs
 set_output_delay -clock clk -max 10.5 [all_outputs]
 set_output_delay -clock clk -min 0.5 [all_outputs]
 
-# ASYNCHRONOUS INPUTS
-# The reset is released through the reset synchronizer and the event pins through synchronizers,
-# so only their delays for hold are checked.
-set_false_path -setup -from [get_ports rst_ni]
+# RESET AND EVENT INPUTS
+# rst_ni is the top's synchronized reset, released on clk_i, so its release is timed as a recovery
+# check at every flop and as a removal check on the hold side. The event pins pass synchronizers in
+# the unit, so only their delays for hold are checked.
 set_false_path -setup -from [get_ports {event_i[*]}]
 
 set_load 0.02 [all_outputs]

@@ -17,10 +17,10 @@ set_input_delay -clock clk -min 0.5 $data_inputs
 set_output_delay -clock clk -max 9.5 [all_outputs]
 set_output_delay -clock clk -min 0.5 [all_outputs]
 
-# ASYNCHRONOUS INPUTS
-# The reset goes through the reset synchronizer and the timebase's event pins through
-# synchronizers, so only their hold is checked.
-set_false_path -setup -from [get_ports rst_ni]
+# RESET AND EVENT INPUTS
+# rst_ni is the top's synchronized reset, released on clk_i, so its release is timed as a recovery
+# check at every flop and as a removal check on the hold side. The time base's event pins pass
+# synchronizers in the unit, so only their hold is checked.
 set event_inputs [get_ports -quiet {event_i[*]}]
 if {[llength $event_inputs] > 0} {
   set_false_path -setup -from $event_inputs
