@@ -24,10 +24,24 @@ export TNS_END_PERCENT = 100
 
 # TIMING BEFORE PLACEMENT
 # The reset nets have no buffers until repair, so recovery and removal are left out of the
-# floorplan and the global placement.
+# floorplan and the global placement. Every later stage turns them on again, so that the repairs,
+# the clock tree and the final report time the release of the reset.
 export PRE_FLOORPLAN_TCL = $(LMK_PNR_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(LMK_PNR_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(LMK_PNR_DIR)/data_pins_only.tcl
+export PRE_RESIZE_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_DETAIL_PLACE_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_CTS_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_DETAIL_ROUTE_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_FILLCELL_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+export PRE_FINAL_REPORT_TCL = $(LMK_PNR_DIR)/all_checks.tcl
+
+# TOPMETAL1 UNITS
+# These units route on TopMetal1 and bring their grid up on it (unit/config.mk, unit/pdn.tcl), and
+# the top's grid reaches them from TopMetal2 (top/pdn.tcl).
+export LMK_TOP_LAYER_UNITS = loop bsync aid
 
 # FIGURES
 export POST_FINAL_REPORT_TCL = $(LMK_PNR_DIR)/figures.tcl

@@ -12,6 +12,64 @@ foreach corner $::env(CORNERS) {
   puts $out [format "hold_tns_ns %.4f" [expr {[sta::total_negative_slack_scene_cmd $scene min] * 1e9}]]
 }
 
+# RESET RELEASE
+# A unit's rst_ni is the top's synchronized reset, so its paths from that port end in recovery and
+# removal checks. The top's rst_ni enters the reset synchronizer, so the top's figures take every
+# path that ends at a flop's reset pin. No path gives no figure, which the report refuses.
+# The full report of each corner takes every path from the port, for a unit.
+set reset_pins [all_registers -async_pins]
+if {$::env(DESIGN_NAME) eq "lmk_top"} {
+  set reset_paths [list -to $reset_pins]
+} else {
+  set reset_paths [list -from [get_ports rst_ni] -to $reset_pins]
+}
+puts $out "## reset"
+puts $out "recovery_removal_enabled $::sta_recovery_removal_checks_enabled"
+puts $out "reset_pins [llength $reset_pins]"
+foreach corner $::env(CORNERS) {
+  puts $out "## reset $corner"
+  foreach {check delay} {recovery max removal min} {
+    set worst {}
+    set count 0
+    foreach end [find_timing_paths {*}$reset_paths -path_delay $delay -scenes $corner \
+                   -group_path_count 1000000 -endpoint_path_count 1] {
+      if {[$end check_role] ne $check} {
+        continue
+      }
+      incr count
+      if {$worst eq {} || [$end slack] < $worst} {
+        set worst [$end slack]
+      }
+    }
+    puts $out "${check}_paths $count"
+    if {$worst ne {}} {
+      puts $out [format "${check}_ws_ns %.4f" [expr {$worst * 1e9}]]
+    }
+  }
+  report_checks {*}[lrange $reset_paths 0 1] -path_delay min_max -scenes $corner \
+    > $::env(REPORTS_DIR)/6_reset_$corner.rpt
+}
+
+# SUPPLY
+# Every shape of VDD and VSS must join the rest of its net. A unit is a block whose parent feeds
+# each of its supply pins, so a part with a pin counts as fed, while the top must join all of its
+# grid. A check that stops with an error counts as a fault.
+puts $out "## supply"
+foreach net {VDD VSS} {
+  set error_file $::env(REPORTS_DIR)/6_supply_$net.rpt
+  file delete $error_file
+  set options [list -net $net -error_file $error_file]
+  if {$::env(DESIGN_NAME) ne "lmk_top"} {
+    lappend options -fed_at_ports
+  }
+  if {[catch {check_power_grid {*}$options} message]} {
+    puts "supply check of $net failed: $message"
+    puts $out "${net}_fault 1"
+  } else {
+    puts $out "${net}_fault 0"
+  }
+}
+
 # ANTENNAS
 puts $out "## antenna"
 puts $out "antenna_nets [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.rpt]"

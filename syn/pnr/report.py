@@ -98,6 +98,20 @@ def unit_row(work, unit, corners, design=None):
             total = need(found, section, f"{check}_tns_ns", figures_path)
             row[f"{check} {corner}"] = f"{worst:+.3f}/{total:.3f}"
             met = met and worst >= 0 and total >= 0
+    # The release of the reset: recovery and removal at every corner, with the checks turned on.
+    if need(found, "reset", "recovery_removal_enabled", figures_path) != 1:
+        raise ReportError(f"{figures_path}: recovery and removal checks were off in the final report")
+    for corner in corners:
+        section = f"reset {corner}"
+        for check in ("recovery", "removal"):
+            if need(found, section, f"{check}_paths", figures_path) < 1:
+                raise ReportError(f"{figures_path}: no {check} check at the {corner} corner")
+            worst = need(found, section, f"{check}_ws_ns", figures_path)
+            row[f"{check} {corner}"] = f"{worst:+.3f}"
+            met = met and worst >= 0
+    supply = [net for net in ("VDD", "VSS") if need(found, "supply", f"{net}_fault", figures_path) != 0]
+    row["supply"] = "fault " + ",".join(supply) if supply else "joined"
+    met = met and not supply
     drc = route_drc_count(work / "logs" / base / "5_2_route.log")
     antennas = int(need(found, "antenna", "antenna_nets", figures_path))
     unrouted = int(need(found, "routing", "unrouted_nets", figures_path))
@@ -136,8 +150,8 @@ def unit_row(work, unit, corners, design=None):
 
 
 def units_table(work, units, corners, design=None):
-    columns = ["unit"] + [f"{k} {c}" for k in ("setup", "hold") for c in corners]
-    columns += ["DRC", "antenna", "unrouted", "TM1 blocks", "TM1 over", "die mm2", "util %", "macros", "power mW", "run s", "peak MiB",
+    columns = ["unit"] + [f"{k} {c}" for k in ("setup", "hold", "recovery", "removal") for c in corners]
+    columns += ["supply", "DRC", "antenna", "unrouted", "TM1 blocks", "TM1 over", "die mm2", "util %", "macros", "power mW", "run s", "peak MiB",
                 "equivalence", "RTL", "met"]
     rows = []
     failed = []
@@ -160,6 +174,8 @@ def units_table(work, units, corners, design=None):
         else:
             print("  ".join(row.get(c, "-").ljust(widths[c]) for c in columns))
     print("setup and hold: worst slack/total negative slack in ns, after the detailed route; "
+          "recovery and removal: worst slack in ns of the reset's release; "
+          "supply: VDD and VSS each joined; "
           "TM1: blocks that route on TopMetal1, and shapes of the design around them on TopMetal1 "
           "over them; power: vectorless, slow corner")
     if failed:

@@ -35,5 +35,5 @@ export SKIP_INCREMENTAL_REPAIR = 1
 
 # ROUTING LAYERS
 # The top routes up to TopMetal2. TopMetal1 and TopMetal2 cross the blocks that stop at Metal5,
-# and the abstracts of the loop and the bit synchronizer block TopMetal1 over them.
+# and the abstracts of the units that route on TopMetal1 (LMK_TOP_LAYER_UNITS) block it over them.
 export MAX_ROUTING_LAYER = TopMetal2

@@ -20,10 +20,13 @@ add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # BLOCKS
-# Most units bring their grid up as Metal5 stripes, which the TopMetal1 stripes cross. The loop and
-# the bit synchronizer route on TopMetal1 and bring their grid up on it, so the top reaches them
-# from TopMetal2, and their abstracts keep the top's TopMetal1 stripes off them.
-set top_layer_blocks {lmk_loop lmk_bsync}
+# Most units bring their grid up as Metal5 stripes, which the TopMetal1 stripes cross. The units of
+# LMK_TOP_LAYER_UNITS route on TopMetal1 and bring their grid up on it, so the top reaches them from
+# TopMetal2, and their abstracts keep the top's TopMetal1 stripes off them.
+set top_layer_blocks {}
+foreach unit $::env(LMK_TOP_LAYER_UNITS) {
+  lappend top_layer_blocks lmk_$unit
+}
 set metal5_blocks {}
 set top_metal_blocks {}
 foreach inst [[ord::get_db_block] getInsts] {

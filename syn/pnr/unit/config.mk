@@ -46,8 +46,8 @@ export MACRO_PLACE_HALO = 10 10
 # The clock trees of the loop and the bit synchronizer went round the macros and reached their
 # registers up to 3 ns late, so these units also route on TopMetal1, which runs up and down. The
 # aiding intake does too, because the core grid's Metal5 stripes left the supply pins of its
-# 64-word macros unjoined, while the macro grid of a TopMetal1 unit joins them.
-LMK_TOP_LAYER_UNITS = loop bsync aid
+# 64-word macros unjoined, while the macro grid of a TopMetal1 unit joins them. The list
+# (LMK_TOP_LAYER_UNITS) is in common.mk, because the top's grid reads it too.
 ifneq ($(filter $(LMK_UNIT),$(LMK_TOP_LAYER_UNITS)),)
   export MAX_ROUTING_LAYER = TopMetal1
 endif
