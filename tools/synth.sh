@@ -116,6 +116,20 @@ tcl=$out/synth.tcl
     echo "puts {## ${s%%:*}}"
     echo "${s#*:}"
   done
+  # RESET RELEASE
+  # A unit's rst_ni is released on the clock, so its paths end in recovery checks. The top's rst_ni
+  # is a false path into the reset synchronizer, so with kept modules the section takes every path
+  # to a register's reset pin.
+  echo 'puts {## reset}'
+  if [ -n "$keep" ]; then
+    echo 'report_checks -to [all_registers -async_pins] -path_count 3'
+  else
+    echo 'if {[llength [get_ports -quiet rst_ni]] > 0} {'
+    echo '  report_checks -from [get_ports rst_ni] -to [all_registers -async_pins] -path_count 3'
+    echo '} else {'
+    echo '  puts {no reset port}'
+    echo '}'
+  fi
   # PATHS BETWEEN KEPT MODULES
   # Nets of the top, named without the separator of a kept module, carry every path that leaves
   # a unit for another unit, a port or the top's own logic.
@@ -161,6 +175,19 @@ else
 fi
 [ -n "$cells" ] && [ -n "$area" ] && [ -n "$slack" ] \
   || problems+=("the result line (FLOW-040) is missing or not understood")
+
+# RESET RELEASE
+reset_section=$(awk '$0 == "## reset" {f = 1; next} /^## / {f = 0} f' "$rpt")
+if ! grep -q . <<<"$reset_section"; then
+  problems+=("report section reset is missing or empty")
+  recovery=
+elif grep -q '^no reset port$' <<<"$reset_section"; then
+  recovery=none
+else
+  # Every endpoint of the section is a reset pin, so its check is recovery.
+  recovery=$(awk '/^Endpoint .*, slack / {print $NF; exit}' <<<"$reset_section")
+  [ -n "$recovery" ] || problems+=("no recovery check on a path from the reset")
+fi
 
 if [ -n "$keep" ]; then
   awk '$0 == "## between" {f = 1; next} /^## / {f = 0} f && NF {n++} END {exit !n}' "$rpt" \
@@ -223,6 +250,7 @@ sta_paths=$(awk '
   echo "netlist_wns_ns $sta_wns"
   echo "netlist_tns_ns $sta_tns"
   [ -z "$keep" ] || echo "between_wns_ns $between"
+  echo "reset_recovery_ns ${recovery:-unknown}"
   echo "self_check ${self_check:-unknown}"
   echo "seconds $elapsed"
   echo "latest_path $latest (by the $latest_by)"
