@@ -274,9 +274,18 @@ GATE_NETLISTS = $(call PNR_TOP_OUT,results)/6_final.v \
                 $(foreach unit,$(PNR_UNITS),$(call PNR_UNIT_OUT,results,$(unit))/6_final.v)
 GATE_SYNTH_TEST ?= sys_reg_reset
 
+# The front-end probe is bound into the RTL of lmk_dfe and reads its struct ports, which a netlist
+# does not keep, but the tests read the probe's log class. Its package alone is taken from its file.
+GATE_PROBE_PKG = $(GATE_BUILD)/lmk_dfe_probe_pkg.sv
+
+$(GATE_PROBE_PKG): dv/tb/lmk_dfe_probe.sv
+	@mkdir -p $(GATE_BUILD)
+	awk '/^package lmk_dfe_probe_pkg;/,/^endpackage/' $< > $@
+	grep -q '^endpackage' $@ || { rm -f $@; echo "gatelevel: no probe package in $<"; exit 1; }
+
 GATE_TOP_RUN = \
 	$(PNR_LIMITS) $(1).log $(PNR_MEMORY_GIB) $(GATE_MINUTES) \
-	  $(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/top.f $(GATE_MODELS) $(2) \
+	  $(SIM_RUN) $(GATE_SIM_OPTS) -f dv/gate/top.f $(GATE_PROBE_PKG) $(GATE_MODELS) $(2) \
 	  --top tb_gate_top --seed $(GATE_SEED) +SEED=$(GATE_SEED) +TEST=$(3) || exit 1; \
 	grep -q "TEST PASSED: $(3)" $(1).log || { echo "gatelevel: $(3) failed"; exit 1; }; \
 	grep -Eq '^control outputs: [1-9][0-9]* cycles after reset, 0 with an unknown bit' $(1).log \
@@ -301,14 +310,12 @@ gatelevel-cgen:
 	  --top tb_cgen --seed $(GATE_SEED) > $(GATE_BUILD)/unit_cgen.log 2>&1
 	grep -Eq 'tb_cgen: [1-9][0-9]* windows, 0 errors' $(GATE_BUILD)/unit_cgen.log
 
-gatelevel-top:
-	@mkdir -p $(GATE_BUILD)
+gatelevel-top: $(GATE_PROBE_PKG)
 	@for test in $(GATE_TESTS); do \
 	  $(call GATE_TOP_RUN,$(GATE_BUILD)/top_$$test,$(GATE_NETLISTS),$$test); \
 	done
 
-gatelevel-synth:
-	@mkdir -p $(GATE_BUILD)
+gatelevel-synth: $(GATE_PROBE_PKG)
 	@$(call GATE_TOP_RUN,$(GATE_BUILD)/synth_$(GATE_SYNTH_TEST),$(SYNTH_TOP)/lmk_top.v,$(GATE_SYNTH_TEST))
 	@tail -n 4 $(GATE_BUILD)/synth_$(GATE_SYNTH_TEST).log
 
