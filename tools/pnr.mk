@@ -7,4 +7,5 @@ PNR_RUN := make -f $(PNR_FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v lay
 
 # GATE-LEVEL SIMULATION
 # The kit's cell models run without their specify blocks.
-GATE_SIM_OPTS := -nospecify
+GATE_SIM_THREADS ?= 2
+GATE_SIM_OPTS := -nospecify --threads $(GATE_SIM_THREADS) --build-threads $(GATE_SIM_THREADS)
