@@ -52,15 +52,16 @@ foreach corner $::env(CORNERS) {
 
 # SUPPLY
 # Every shape of VDD and VSS must join the rest of its net. A unit is a block whose parent feeds
-# each of its supply pins, so a part with a pin counts as fed, while the top must join all of its
-# grid. A check that stops with an error counts as a fault.
+# each of its supply pins, so the router's options for a block (PNR_BLOCK_SUPPLY_OPTIONS) count a
+# part with a pin as fed, while the top must join all of its grid. A check that stops with an
+# error counts as a fault.
 puts $out "## supply"
 foreach net {VDD VSS} {
   set error_file $::env(REPORTS_DIR)/6_supply_$net.rpt
   file delete $error_file
   set options [list -net $net -error_file $error_file]
   if {$::env(DESIGN_NAME) ne "lmk_top"} {
-    lappend options -fed_at_ports
+    lappend options {*}$::env(PNR_BLOCK_SUPPLY_OPTIONS)
   }
   if {[catch {check_power_grid {*}$options} message]} {
     puts "supply check of $net failed: $message"
