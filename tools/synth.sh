@@ -272,6 +272,7 @@ sta_paths=$(awk '
   awk '/^## results/ {f = 1; next} /^## / {f = 0} f && /^(worst|total)/' "$rpt"
   grep -a -E '^Path from ' "$rpt" | awk '{print $NF "\t" $0}' | sort -g | cut -f2- | awk 'NR <= 3'
   grep -a -E '^Endpoint ' "$rpt" | awk 'NR <= 3'
+  awk '$0 == "## reset" {f = 1; next} /^## / {f = 0} f && (/^Endpoint / || /^no reset port$/)' "$rpt" | awk 'NR == 1'
 } >"$out/excerpt.txt" || true
 
 # VERDICT
