@@ -291,7 +291,7 @@ GATE_TOP_RUN = \
 	grep -Eq '^control outputs: [1-9][0-9]* cycles after reset, 0 with an unknown bit' $(1).log \
 	  || { echo "gatelevel: $(3) left a control output unknown"; exit 1; }
 
-.PHONY: gatelevel gatelevel-engine gatelevel-cgen gatelevel-top gatelevel-synth
+.PHONY: gatelevel gatelevel-engine gatelevel-cgen gatelevel-top gatelevel-synth gatelevel-units
 
 gatelevel: gatelevel-engine gatelevel-cgen gatelevel-top
 
@@ -318,6 +318,21 @@ gatelevel-top: $(GATE_PROBE_PKG)
 gatelevel-synth: $(GATE_PROBE_PKG)
 	@$(call GATE_TOP_RUN,$(GATE_BUILD)/synth_$(GATE_SYNTH_TEST),$(SYNTH_TOP)/lmk_top.v,$(GATE_SYNTH_TEST))
 	@tail -n 4 $(GATE_BUILD)/synth_$(GATE_SYNTH_TEST).log
+
+# The top module of the netlist of make synth-top with every routed unit of PNR_UNITS, through the
+# tests of GATE_TESTS, for as long as the top has no layout of its own. The top module is taken out
+# as pnr-top takes it.
+GATE_UNITS_TOP      = $(GATE_BUILD)/lmk_top_synth.v
+GATE_UNITS_NETLISTS = $(GATE_UNITS_TOP) \
+                      $(foreach unit,$(PNR_UNITS),$(call PNR_UNIT_OUT,results,$(unit))/6_final.v)
+
+gatelevel-units: $(GATE_PROBE_PKG)
+	awk '/^module lmk_top\(/,/^endmodule/' $(SYNTH_TOP)/lmk_top.v \
+	  | sed -E 's/^( +lmk_[a-z]+)__[0-9a-f]+ /\1 /' > $(GATE_UNITS_TOP)
+	@grep -q '^endmodule' $(GATE_UNITS_TOP) || { echo "gatelevel: no lmk_top in $(SYNTH_TOP)/lmk_top.v"; exit 1; }
+	@for test in $(GATE_TESTS); do \
+	  $(call GATE_TOP_RUN,$(GATE_BUILD)/units_$$test,$(GATE_UNITS_NETLISTS),$$test); \
+	done
 
 # PDK DRC
 # DRC_DESIGN names a unit (cgen, .. sched) or top.
