@@ -4,6 +4,7 @@ class lmk_axi_burst;
   bit [63:0]       data[8];
   bit [1:0]        resp;
   longint unsigned aw_cycle;
+  longint unsigned aw_valid_cycle; // first cycle of its AWVALID
   longint unsigned b_cycle;        // cycle of the B handshake
   longint unsigned b_ready_cycle;  // earliest cycle for BVALID
 endclass
@@ -20,12 +21,19 @@ class lmk_axi_mem;
   int unsigned b_delay_max = 0;         // cycles of such a delay
   int unsigned b_hold_percent = 0;      // chance that BVALID waits a further cycle
 
+  // Responses held by a test: while b_gate is set, a response is raised only while b_release is
+  // above zero, and each one raised takes one from it. Set both at a falling edge, so the next
+  // rising edge sees them.
+  bit          b_gate;
+  int unsigned b_release;
+
   bit [63:0]       words[bit [31:0]];   // sparse, keyed by the 8-byte aligned address
   bit [1:0]        errors[int unsigned];
   int unsigned     bursts;              // AW handshakes so far
   int unsigned     responses;           // B handshakes so far
   int unsigned     error_count;         // failed protocol checks
   lmk_axi_burst    done[$];             // every completed burst, in response order
+  lmk_axi_burst    issued[$];           // every burst from its AW handshake, in issue order
   int unsigned     max_outstanding;
 
   local lmk_axi_burst aw_queue[$];
@@ -33,6 +41,8 @@ class lmk_axi_mem;
   local lmk_axi_burst b_queue[$];
   local lmk_axi_burst b_current;
   local int unsigned  w_count;
+  local bit           aw_waiting;
+  local longint unsigned aw_first;
 
   function new(virtual lmk_axi_if vif, virtual lmk_tb_if tb);
     this.vif = vif;
@@ -42,6 +52,11 @@ class lmk_axi_mem;
   // Bursts whose address is taken and whose response is not
   function int unsigned outstanding();
     return aw_queue.size() + b_queue.size() + (b_current != null ? 1 : 0);
+  endfunction
+
+  // Bursts whose data is complete and whose response is not yet raised
+  function int unsigned held();
+    return b_queue.size();
   endfunction
 
   function void inject_error(int unsigned burst_number, bit [1:0] resp);
@@ -89,6 +104,7 @@ class lmk_axi_mem;
         b_queue.delete();
         b_current = null;
         w_count = 0;
+        aw_waiting = 1'b0;
         drive_idle();
         continue;
       end
@@ -100,11 +116,18 @@ class lmk_axi_mem;
     longint unsigned now = tb.cycle;
 
     // Address
+    if (vif.awvalid && !aw_waiting) begin
+      aw_waiting = 1'b1;
+      aw_first = now;
+    end
     if (vif.awvalid && vif.awready) begin
       lmk_axi_burst burst = new();
       burst.addr = vif.awaddr;
       burst.number = bursts++;
       burst.aw_cycle = now;
+      burst.aw_valid_cycle = aw_first;
+      aw_waiting = 1'b0;
+      issued.push_back(burst);
       if (vif.awlen != 8'd7 || vif.awsize != 3'd3 || vif.awburst != 2'b01 || vif.awaddr[5:0] != 0)
         fail($sformatf("burst %0d: addr %h len %0d size %0d burst %0d", burst.number, vif.awaddr,
                        vif.awlen, vif.awsize, vif.awburst));
@@ -140,7 +163,8 @@ class lmk_axi_mem;
       vif.bvalid <= 1'b0;
     end
     if (b_current == null && b_queue.size() > 0 && b_queue[0].b_ready_cycle <= now &&
-        !chance(b_hold_percent)) begin
+        (!b_gate || b_release > 0) && !chance(b_hold_percent)) begin
+      if (b_gate) b_release--;
       b_current = b_queue.pop_front();
       vif.bvalid <= 1'b1;
       vif.bid <= 4'd0;

@@ -92,7 +92,7 @@ class lmk_sys_tests;
       "sys_tic_behind": sys_tic_behind(env);
       "sys_reg_sticky": sys_reg_sticky(env);
 `endif
-      default: found = 1'b0;
+      default: lmk_rec_tests::run(name, env, found);
     endcase
   endtask
 

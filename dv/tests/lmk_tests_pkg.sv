@@ -30,6 +30,8 @@ package lmk_tests_pkg;
   } lmk_track_arm_t;
 `endif
 
+  typedef class lmk_rec_tests;
+
   `include "lmk_sys_tests.svh"
 `ifndef LMK_NO_TRACK
   `include "lmk_track_tests.svh"
@@ -41,5 +43,6 @@ package lmk_tests_pkg;
   `include "lmk_att_tests.svh"
   `include "lmk_aid_tests.svh"
 `endif
+  `include "lmk_rec_tests.svh"
 
 endpackage
