@@ -34,11 +34,13 @@ module lmk_rec_check
   logic w_done;
   logic b_done;
   logic b_okay;
+  logic b_error;
 
   assign aw_done = awvalid_i && awready_i;
   assign w_done  = wvalid_i && wready_i;
   assign b_done  = bvalid_i && bready_i;
   assign b_okay  = bresp_i == RESP_OKAY;
+  assign b_error = b_done && !b_okay;
 
   // RING MODEL
   // Write and issue indexes, stop and restart as the Writer section states them.
@@ -66,7 +68,8 @@ module lmk_rec_check
   // The Restart section holds off bursts and publication from the pulse on
   assign restart_active = restart_q || cfg_i.restart;
 
-  assign may_issue = cfg_i.enable && !stopped_q && !restart_active && (in_flight < 4'd4)
+  // No burst is issued from the cycle that takes an error response on
+  assign may_issue = cfg_i.enable && !stopped_q && !b_error && !restart_active && (in_flight < 4'd4)
                   && (issue_next != cfg_i.rd_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,7 +94,7 @@ module lmk_rec_check
         if (cfg_i.restart) begin
           restart_q <= 1'b1;
         end
-        if (b_done && !b_okay) begin
+        if (b_error) begin
           stopped_q <= 1'b1;
         end
         if (aw_start) begin

@@ -4,9 +4,10 @@
 // not built yet and constants that only software and the testbench read.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 
-// The assertion macros read the reset in their disable condition, which Verilator counts as a
-// synchronous use of an asynchronous reset.
-lint_off -rule SYNCASYNCNET
+// The assertion macros read the synchronized reset in their disable condition, which Verilator
+// counts as a synchronous use of an asynchronous reset. The same net drives BREADY, so Verilator
+// names it after that port.
+lint_off -rule SYNCASYNCNET -file "*rtl/top/lmk_top.sv" -match "*'m_axi_bready_o'*"
 
 // Every front end samples on the master strobe, so all complete their blocks on the same cycle and
 // the scheduler follows front end 0 alone.

@@ -37,7 +37,6 @@ module lmk_rec
     output logic [ 7:0] m_axi_wstrb_o,
     output logic        m_axi_wlast_o,
     input  logic        m_axi_bvalid_i,
-    output logic        m_axi_bready_o,
     input  logic [ 3:0] m_axi_bid_i,
     input  logic [ 1:0] m_axi_bresp_i,
 
@@ -63,9 +62,9 @@ module lmk_rec
   logic [ROW_ADDR_W-1:0] ram_raddr;
   logic [     ROW_W-1:0] ram_rdata;
   logic                  intake_drop;
-  logic [           2:0] intake_drop_type;
+  rec_type_e             intake_drop_type;
   logic                  writer_drop;
-  logic [           2:0] writer_drop_type;
+  rec_type_e             writer_drop_type;
   logic [          31:0] next_seq;
   logic [          15:0] wr_index;
   logic                  stopped;
@@ -144,7 +143,6 @@ module lmk_rec
       .m_axi_wstrb_o(m_axi_wstrb_o),
       .m_axi_wlast_o(m_axi_wlast_o),
       .m_axi_bvalid_i(m_axi_bvalid_i),
-      .m_axi_bready_o(m_axi_bready_o),
       .m_axi_bid_i(m_axi_bid_i),
       .m_axi_bresp_i(m_axi_bresp_i),
       .wr_index_o(wr_index),
@@ -158,6 +156,8 @@ module lmk_rec
   );
 
   // DROP COUNTERS
+  // The counts one and two up are formed ahead, and the drops of the cycle only pick one, because
+  // a drop at the writer follows the response inputs late in the cycle.
   logic [REC_TYPES-1:0][15:0] drops_q;
   logic [BACKLOG_W-1:0]       backlog_q;
   logic [BACKLOG_W-1:0]       backlog_sum;
@@ -169,10 +169,21 @@ module lmk_rec
     end else begin
       for (int unsigned kind = 0; kind < REC_TYPES; kind++) begin
         logic [16:0] sum;
-        sum = 17'(drops_q[kind])
-            + 17'(intake_drop && (intake_drop_type == 3'(kind)))
-            + 17'(writer_drop && (writer_drop_type == 3'(kind)));
-        drops_q[kind] <= sum[16] ? 16'hFFFF : sum[15:0];
+        logic [15:0] one_up;
+        logic [15:0] two_up;
+        logic        intake_hit;
+        logic        writer_hit;
+        sum = 17'(drops_q[kind]) + 17'd1;
+        one_up = sum[16] ? 16'hFFFF : sum[15:0];
+        sum = 17'(one_up) + 17'd1;
+        two_up = sum[16] ? 16'hFFFF : sum[15:0];
+        intake_hit = intake_drop && (intake_drop_type == rec_type_e'(kind));
+        writer_hit = writer_drop && (writer_drop_type == rec_type_e'(kind));
+        if (intake_hit && writer_hit) begin
+          drops_q[kind] <= two_up;
+        end else if (intake_hit || writer_hit) begin
+          drops_q[kind] <= one_up;
+        end
       end
     end
   end
@@ -205,6 +216,10 @@ module lmk_rec
 
   // ASSERTIONS
   `LMK_ASSERT(a_backlog_bound, backlog_q != '1, clk_i, rst_ni)
+  `LMK_ASSERT(a_intake_drop_type, !intake_drop || (int'(intake_drop_type) < REC_TYPES), clk_i,
+              rst_ni)
+  `LMK_ASSERT(a_writer_drop_type, !writer_drop || (int'(writer_drop_type) < REC_TYPES), clk_i,
+              rst_ni)
   `LMK_ASSERT_KNOWN(a_drop_known, drop_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_irq_known, rec_irq_o, clk_i, rst_ni)
   `LMK_COVER(c_double_drop, intake_drop && writer_drop, clk_i, rst_ni)

@@ -30,7 +30,7 @@ module lmk_rec_intake
     output logic  [ROW_ADDR_W-1:0] ram_waddr_o,
     output logic  [     ROW_W-1:0] ram_wdata_o,
     output logic                   drop_o,
-    output logic  [           2:0] drop_type_o,
+    output rec_type_e              drop_type_o,
     output logic  [          31:0] next_seq_o
 );
 
@@ -315,13 +315,13 @@ module lmk_rec_intake
   assign commit_o = row1_q;
 
   assign drop_o = accept && full;
-  assign drop_type_o = record.kind[2:0];
+  assign drop_type_o = record.kind;
   assign next_seq_o = sequence_q;
 
   // Fields of the dump that the record does not carry
   logic unused_dump;
   assign unused_dump = ^{dump_i.int_len, dump_i.carr_rate, dump_i.code_rate, dump_i.epoch[31:16],
-                         record.kind[7:3], sample_count_i[TIME_W-1:REC_TIME_W]};
+                         sample_count_i[TIME_W-1:REC_TIME_W]};
 
   // ASSERTIONS
   logic [NUM_CODE-1:0] saturated;

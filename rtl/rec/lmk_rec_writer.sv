@@ -34,7 +34,6 @@ module lmk_rec_writer
     output logic [ 7:0] m_axi_wstrb_o,
     output logic        m_axi_wlast_o,
     input  logic        m_axi_bvalid_i,
-    output logic        m_axi_bready_o,
     input  logic [ 3:0] m_axi_bid_i,
     input  logic [ 1:0] m_axi_bresp_i,
 
@@ -45,7 +44,7 @@ module lmk_rec_writer
     output logic        rec_irq_o,
     output logic        axi_error_o,
     output logic        drop_o,
-    output logic [ 2:0] drop_type_o
+    output rec_type_e   drop_type_o
 );
 
   `include "lmk_assert.svh"
@@ -82,6 +81,7 @@ module lmk_rec_writer
   logic               restart_q;
   logic               restart_done;
   logic               ring_space;
+  logic               issue_ready;  // every term but the response of this cycle
   logic               issue;
   logic               awvalid_q;
   logic [       31:0] awaddr_q;
@@ -90,6 +90,7 @@ module lmk_rec_writer
   logic               w_last_done;
   logic               b_done;
   logic               b_okay;
+  logic               b_error;
   logic               publish;
   logic [  OUT_W-1:0] outstanding_next;
   logic               idle_q;
@@ -102,17 +103,21 @@ module lmk_rec_writer
       : (issue_index_q + 1'b1 != cfg_i.rd_index);
 
   // One cycle gap between addresses keeps awready out of the issue decision.
-  // The restart pulse itself already blocks issue and publish, as the restart rule takes effect
-  // from the pulse on.
-  assign issue = ready_q && cfg_i.enable && !stopped_q && !restart_q && !cfg_i.restart && !awvalid_q
+  // The restart pulse and an error response block issue from their own cycle on, because
+  // restart_q and stopped_q only follow them a cycle later. The response enters the term last,
+  // and the record count only picks its step up or down, to keep BVALID and BRESP off long paths.
+  assign issue_ready = ready_q && cfg_i.enable && !awvalid_q
+              && !stopped_q && !restart_q && !cfg_i.restart
               && (unissued_q != '0) && (outstanding_q < OUT_W'(MAX_OUTSTANDING)) && ring_space;
+  assign issue = issue_ready && !b_error;
 
   assign aw_done = m_axi_awvalid_o && m_axi_awready_i;
   assign w_done = m_axi_wvalid_o && m_axi_wready_i;
   assign w_last_done = w_done && m_axi_wlast_o;
-  // BREADY is high in every cycle out of reset, so the reset stays out of this path
+  // The top holds BREADY high in every cycle out of reset, so the reset stays out of this path
   assign b_done = m_axi_bvalid_i;
   assign b_okay = m_axi_bresp_i == RESP_OKAY;
+  assign b_error = b_done && !b_okay;
   assign publish = b_done && b_okay && !stopped_q && !restart_q && !cfg_i.restart;
   assign restart_done = restart_q && (outstanding_q == '0);
   assign outstanding_next = outstanding_q + OUT_W'(issue) - OUT_W'(b_done);
@@ -137,7 +142,9 @@ module lmk_rec_writer
       awvalid_q <= 1'b0;
       awaddr_q <= '0;
     end else begin
-      unissued_q <= unissued_q + COUNT_W'(commit_i) - COUNT_W'(issue);
+      if (commit_i != issue) begin
+        unissued_q <= commit_i ? unissued_q + 1'b1 : unissued_q - 1'b1;
+      end
       outstanding_q <= outstanding_next;
       data_due_q <= data_due_q + OUT_W'(issue) - OUT_W'(w_last_done);
 
@@ -157,7 +164,7 @@ module lmk_rec_writer
         if (cfg_i.restart) begin
           restart_q <= 1'b1;
         end
-        if (b_done && !b_okay) begin
+        if (b_error) begin
           stopped_q <= 1'b1;
         end
         if (issue) begin
@@ -275,19 +282,21 @@ module lmk_rec_writer
   assign m_axi_wstrb_o = '1;
   assign free_o = w_last_done;
 
-  // Record type of each burst in flight, taken from beat 0, for drop counting
-  logic [MAX_OUTSTANDING-1:0][2:0] burst_type_q;
-  logic [          TAG_W-1:0]      w_tag_q;
-  logic [          TAG_W-1:0]      b_tag_q;
+  // Record type of each burst in flight, taken from byte 0 of beat 0, for drop counting
+  localparam int unsigned TYPE_W = $bits(rec_type_e);
+
+  rec_type_e [MAX_OUTSTANDING-1:0] burst_type_q;
+  logic      [          TAG_W-1:0] w_tag_q;
+  logic      [          TAG_W-1:0] b_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      burst_type_q <= '0;
+      burst_type_q <= {MAX_OUTSTANDING{REC_DUMP}};
       w_tag_q <= '0;
       b_tag_q <= '0;
     end else begin
       if (w_done && (beat_q == '0)) begin
-        burst_type_q[w_tag_q] <= m_axi_wdata_o[2:0];
+        burst_type_q[w_tag_q] <= rec_type_e'(m_axi_wdata_o[TYPE_W-1:0]);
       end
       if (w_last_done) begin
         w_tag_q <= w_tag_q + 1'b1;
@@ -307,13 +316,12 @@ module lmk_rec_writer
   assign m_axi_awburst_o = BURST_INCR;
   assign m_axi_awcache_o = 4'b0011;
   assign m_axi_awprot_o = 3'b000;
-  // BREADY is the synchronized reset itself, which leaves the last flop of the reset synchronizer.
-  // A flop of this unit is held in reset on the edge that releases it, so it could only rise a
-  // cycle late.
-  assign m_axi_bready_o = rst_ni;
 
   // COALESCING
+  // The count and its compare are formed for both outcomes of the response, which publish picks
+  // last, so BVALID and BRESP stay off the adder and the compare.
   logic [15:0] unreported_q;
+  logic [15:0] unreported_plus;
   logic [15:0] unreported_next;
   logic [31:0] age_q;
   logic [15:0] count_limit;
@@ -323,9 +331,10 @@ module lmk_rec_writer
   logic        irq_q;
   logic        pending_q;  // some record is not yet reported
 
-  assign unreported_next = (unreported_q == 16'hFFFF) ? unreported_q : unreported_q + 16'(publish);
+  assign unreported_plus = (unreported_q == 16'hFFFF) ? unreported_q : unreported_q + 1'b1;
+  assign unreported_next = publish ? unreported_plus : unreported_q;
   assign count_limit = (cfg_i.coal_count == '0) ? 16'd1 : cfg_i.coal_count;
-  assign count_hit = unreported_next >= count_limit;
+  assign count_hit = publish ? (unreported_plus >= count_limit) : (unreported_q >= count_limit);
   assign time_hit = (cfg_i.coal_timeout != '0) && (unreported_q != '0)
                  && (age_q >= cfg_i.coal_timeout);
   assign fire = count_hit || time_hit;
@@ -375,7 +384,7 @@ module lmk_rec_writer
 
   // Response ID is always 0 and the data word above the type byte is not inspected
   logic unused_bits;
-  assign unused_bits = ^{m_axi_bid_i, m_axi_wdata_o[63:3]};
+  assign unused_bits = ^{m_axi_bid_i, m_axi_wdata_o[63:TYPE_W]};
 
   // ASSERTIONS
   `LMK_ASSERT_HANDSHAKE(a_aw_handshake, m_axi_awvalid_o, m_axi_awready_i, m_axi_awaddr_o, clk_i,
@@ -405,7 +414,10 @@ module lmk_rec_writer
   `LMK_ASSERT_KNOWN(a_awvalid_known, m_axi_awvalid_o, clk_i, rst_ni)
   `LMK_ASSERT_KNOWN(a_wvalid_known, m_axi_wvalid_o, clk_i, rst_ni)
   `LMK_COVER(c_four_outstanding, outstanding_q == OUT_W'(MAX_OUTSTANDING), clk_i, rst_ni)
+  `LMK_ASSERT(a_no_issue_on_error, !(b_error && issue), clk_i, rst_ni)
+  `LMK_ASSERT(a_no_issue_stopped, !(stopped_q && issue), clk_i, rst_ni)
   `LMK_COVER(c_error_response, b_done && !b_okay, clk_i, rst_ni)
+  `LMK_COVER(c_issue_held_by_error, b_error && issue_ready, clk_i, rst_ni)
   `LMK_COVER(c_restart_busy, cfg_i.restart && (outstanding_q != '0), clk_i, rst_ni)
   `LMK_COVER(c_ring_full, cfg_i.enable && !ring_space && (unissued_q != '0), clk_i, rst_ni)
   `LMK_COVER(c_timeout_fire, time_hit && !count_hit, clk_i, rst_ni)

@@ -78,6 +78,10 @@ module lmk_top
     .rst_no(rst_n)
   );
 
+  // BREADY leaves the last flop of the reset synchronizer, so it is high from the first cycle
+  // after reset. A flop in the record unit is held in reset on that edge and would rise late.
+  assign m_axi_bready_o = rst_n;
+
   // CONFIGURATION AND STATUS
   fe_cfg_t                       fe_cfg;
   dfe_cfg_t      [NUM_ANT-1:0]   dfe_cfg;
@@ -568,7 +572,6 @@ module lmk_top
     .m_axi_wstrb_o  (m_axi_wstrb_o),
     .m_axi_wlast_o  (m_axi_wlast_o),
     .m_axi_bvalid_i (m_axi_bvalid_i),
-    .m_axi_bready_o (m_axi_bready_o),
     .m_axi_bid_i    (m_axi_bid_i),
     .m_axi_bresp_i  (m_axi_bresp_i),
     .rec_irq_o      (rec_irq),

@@ -74,13 +74,15 @@ module tb_rec_mutants;
       .m_axi_wstrb_o  (),
       .m_axi_wlast_o  (wlast),
       .m_axi_bvalid_i (bvalid),
-      .m_axi_bready_o (bready),
       .m_axi_bid_i    (bid),
       .m_axi_bresp_i  (2'b00),
       .rec_irq_o      (),
       .axi_error_o    (),
       .drop_o         ()
   );
+
+  // BREADY as the top drives it, high out of reset
+  assign bready = rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) sample_count <= 64'd5000;
