@@ -71,6 +71,25 @@ ifneq ($(filter $(LMK_UNIT),$(LMK_SETUP_UNITS)),)
   export SETUP_SLACK_MARGIN = 0.3
 endif
 
+# CLOCK PIN
+# The pin placer put the scheduler's clk_i in a corner of its die, so its clock tree reached the
+# registers 1.9 ns to 2.0 ns after the clock, and an output whose register the tree reached late
+# missed the output budget by 0.011 ns. Its clock pin is placed in the middle of an edge instead.
+LMK_CLOCK_PIN_UNITS = sched
+ifneq ($(filter $(LMK_UNIT),$(LMK_CLOCK_PIN_UNITS)),)
+  export PRE_IO_PLACEMENT_TCL = $(LMK_PNR_DIR)/unit/clock_pin.tcl
+endif
+
+# ROUTER SEED
+# The detailed route of the loop and of the bit synchronizer each stopped at one fault over an SRAM
+# macro (a spacing fault on TopMetal1, a short on Metal5), where only Metal5 and TopMetal1 are free
+# and the router found more nets than tracks, and stayed at it through its last rounds. These units
+# route with a seed of their own, which changes the order of the router's searches.
+LMK_SEED_UNITS = loop bsync
+ifneq ($(filter $(LMK_UNIT),$(LMK_SEED_UNITS)),)
+  export OR_SEED = 2
+endif
+
 # PINS
 # The register file has over 5,000 ports, more than its edge takes on two layers, so its pins take
 # four. With one layer a side on every track, the router left shorts between the pins.
