@@ -16,32 +16,105 @@ foreach corner $::env(CORNERS) {
 # A unit's rst_ni is the top's synchronized reset, so its paths from that port end in recovery and
 # removal checks. The top's rst_ni enters the reset synchronizer, so the top's figures take every
 # path that ends at a flop's reset pin. No path gives no figure, which the report refuses.
-# The full report of each corner takes every path from the port, for a unit.
+# The report of each corner holds the worst late and the worst early path from the port (from any
+# start to the reset pins, for the top).
 set reset_pins [all_registers -async_pins]
 if {$::env(DESIGN_NAME) eq "lmk_top"} {
   set reset_paths [list -to $reset_pins]
 } else {
   set reset_paths [list -from [get_ports rst_ni] -to $reset_pins]
 }
+
+# RESET PINS
+# The set and reset pins that a net drives through cells other than registers and blocks, found
+# from the netlist alone, so that the report can ask a check of each kind at every one of them. Pins
+# held by a tie cell are never reached.
+proc lmk_reached_reset_pins {start_nets reset_pins} {
+  set reset_terms [dict create]
+  foreach pin $reset_pins {
+    dict set reset_terms [sta::sta_to_db_pin $pin] 1
+  }
+  set stops [dict create]
+  foreach cell [all_registers -cells] {
+    dict set stops [sta::sta_to_db_inst $cell] 1
+  }
+  set reached [dict create]
+  set seen [dict create]
+  set queue $start_nets
+  for {set index 0} {$index < [llength $queue]} {incr index} {
+    set net [lindex $queue $index]
+    if {$net eq "NULL" || [dict exists $seen $net] || [$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    dict set seen $net 1
+    foreach iterm [$net getITerms] {
+      if {![$iterm isInputSignal]} {
+        continue
+      }
+      if {[dict exists $reset_terms $iterm]} {
+        dict set reached $iterm 1
+        continue
+      }
+      set inst [$iterm getInst]
+      if {[dict exists $stops $inst] || [[$inst getMaster] isBlock]} {
+        continue
+      }
+      foreach output [$inst getITerms] {
+        if {[$output isOutputSignal]} {
+          lappend queue [$output getNet]
+        }
+      }
+    }
+  }
+  return [dict keys $reached]
+}
+
+# A unit must check recovery and removal at every pin that its rst_ni reaches. The top's port is
+# a false path for setup, so the pins that it reaches (those of the reset synchronizer) take
+# removal alone, and the pins that the synchronizer's registers reach take both.
+set block [ord::get_db_block]
+set reset_term [$block findBTerm rst_ni]
+if {$reset_term eq "NULL"} {
+  error "no rst_ni port"
+}
+set port_pins [lmk_reached_reset_pins [list [$reset_term getNet]] $reset_pins]
+if {$::env(DESIGN_NAME) eq "lmk_top"} {
+  set synchronizer_nets {}
+  foreach iterm $port_pins {
+    foreach output [[$iterm getInst] getITerms] {
+      if {[$output isOutputSignal]} {
+        lappend synchronizer_nets [$output getNet]
+      }
+    }
+  }
+  set recovery_pins [lmk_reached_reset_pins $synchronizer_nets $reset_pins]
+  set removal_pins [lsort -unique [concat $recovery_pins $port_pins]]
+} else {
+  set recovery_pins $port_pins
+  set removal_pins $port_pins
+}
+
 puts $out "## reset"
 puts $out "recovery_removal_enabled $::sta_recovery_removal_checks_enabled"
 puts $out "reset_pins [llength $reset_pins]"
+puts $out "recovery_pins [llength $recovery_pins]"
+puts $out "removal_pins [llength $removal_pins]"
 foreach corner $::env(CORNERS) {
   puts $out "## reset $corner"
   foreach {check delay} {recovery max removal min} {
     set worst {}
-    set count 0
+    set ends [dict create]
     foreach end [find_timing_paths {*}$reset_paths -path_delay $delay -scenes $corner \
                    -group_path_count 1000000 -endpoint_path_count 1] {
       if {[$end check_role] ne $check} {
         continue
       }
-      incr count
+      dict set ends [$end pin] 1
       if {$worst eq {} || [$end slack] < $worst} {
         set worst [$end slack]
       }
     }
-    puts $out "${check}_paths $count"
+    puts $out "${check}_paths [dict size $ends]"
     if {$worst ne {}} {
       puts $out [format "${check}_ws_ns %.4f" [expr {$worst * 1e9}]]
     }
@@ -71,11 +144,48 @@ foreach net {VDD VSS} {
   }
 }
 
+# SUPPLY PINS
+# Every power and ground pin of every instance, macros included, must be on a supply net of its own
+# kind, because the grid check above only follows the nets' own shapes. The pins that are not are
+# listed in the report beside the figures.
+set supply_terms [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set name [$master getName]
+  if {![dict exists $supply_terms $name]} {
+    set terms {}
+    foreach mterm [$master getMTerms] {
+      if {[$mterm getSigType] in {POWER GROUND}} {
+        lappend terms [$mterm getName] [$mterm getSigType]
+      }
+    }
+    dict set supply_terms $name $terms
+  }
+}
+set supply_pins 0
+set unjoined {}
+foreach inst [$block getInsts] {
+  foreach {term type} [dict get $supply_terms [[$inst getMaster] getName]] {
+    incr supply_pins
+    set net [[$inst findITerm $term] getNet]
+    if {$net eq "NULL"} {
+      lappend unjoined "[$inst getName]/$term $type none"
+    } elseif {[$net getSigType] ne $type} {
+      lappend unjoined "[$inst getName]/$term $type [$net getName]"
+    }
+  }
+}
+set unjoined_file [open $::env(REPORTS_DIR)/6_supply_pins.rpt w]
+foreach line $unjoined {
+  puts $unjoined_file $line
+}
+close $unjoined_file
+puts $out "supply_pins $supply_pins"
+puts $out "supply_pins_unjoined [llength $unjoined]"
+
 # ANTENNAS
 puts $out "## antenna"
 puts $out "antenna_nets [check_antennas -report_file $::env(REPORTS_DIR)/6_antennas.rpt]"
-
-set block [ord::get_db_block]
 
 # ROUTING
 # A signal net with two pins or more and no wire is left unrouted.

@@ -98,18 +98,34 @@ def unit_row(work, unit, corners, design=None):
             total = need(found, section, f"{check}_tns_ns", figures_path)
             row[f"{check} {corner}"] = f"{worst:+.3f}/{total:.3f}"
             met = met and worst >= 0 and total >= 0
-    # The release of the reset: recovery and removal at every corner, with the checks turned on.
+    # The release of the reset: a recovery and a removal check at every reset pin that the reset
+    # drives, at every corner, with the checks turned on.
     if need(found, "reset", "recovery_removal_enabled", figures_path) != 1:
         raise ReportError(f"{figures_path}: recovery and removal checks were off in the final report")
-    for corner in corners:
-        section = f"reset {corner}"
-        for check in ("recovery", "removal"):
-            if need(found, section, f"{check}_paths", figures_path) < 1:
+    unchecked = []
+    for check in ("recovery", "removal"):
+        pins = int(need(found, "reset", f"{check}_pins", figures_path))
+        if pins < 1:
+            raise ReportError(f"{figures_path}: the reset drives no pin that takes a {check} check")
+        for corner in corners:
+            section = f"reset {corner}"
+            paths = int(need(found, section, f"{check}_paths", figures_path))
+            if paths < 1:
                 raise ReportError(f"{figures_path}: no {check} check at the {corner} corner")
+            if paths != pins:
+                unchecked.append(f"{check} {corner} {paths}/{pins}")
             worst = need(found, section, f"{check}_ws_ns", figures_path)
             row[f"{check} {corner}"] = f"{worst:+.3f}"
             met = met and worst >= 0
+    row["reset pins"] = str(int(need(found, "reset", "removal_pins", figures_path)))
+    row["reset checks"] = "all" if not unchecked else " ".join(unchecked)
+    met = met and not unchecked
     supply = [net for net in ("VDD", "VSS") if need(found, "supply", f"{net}_fault", figures_path) != 0]
+    if need(found, "supply", "supply_pins", figures_path) < 1:
+        raise ReportError(f"{figures_path}: no power or ground pin was checked")
+    unjoined = int(need(found, "supply", "supply_pins_unjoined", figures_path))
+    if unjoined:
+        supply.append(f"{unjoined} pins")
     row["supply"] = "fault " + ",".join(supply) if supply else "joined"
     met = met and not supply
     drc = route_drc_count(work / "logs" / base / "5_2_route.log")
@@ -151,7 +167,7 @@ def unit_row(work, unit, corners, design=None):
 
 def units_table(work, units, corners, design=None):
     columns = ["unit"] + [f"{k} {c}" for k in ("setup", "hold", "recovery", "removal") for c in corners]
-    columns += ["supply", "DRC", "antenna", "unrouted", "TM1 blocks", "TM1 over", "die mm2", "util %", "macros", "power mW", "run s", "peak MiB",
+    columns += ["reset pins", "reset checks", "supply", "DRC", "antenna", "unrouted", "TM1 blocks", "TM1 over", "die mm2", "util %", "macros", "power mW", "run s", "peak MiB",
                 "equivalence", "RTL", "met"]
     rows = []
     failed = []
@@ -175,7 +191,9 @@ def units_table(work, units, corners, design=None):
             print("  ".join(row.get(c, "-").ljust(widths[c]) for c in columns))
     print("setup and hold: worst slack/total negative slack in ns, after the detailed route; "
           "recovery and removal: worst slack in ns of the reset's release; "
-          "supply: VDD and VSS each joined; "
+          "reset pins: set and reset pins that the reset drives, and checks: recovery or removal "
+          "checks/pins where a pin has none; "
+          "supply: VDD and VSS each joined, and every power and ground pin on its net; "
           "TM1: blocks that route on TopMetal1, and shapes of the design around them on TopMetal1 "
           "over them; power: vectorless, slow corner")
     if failed:
