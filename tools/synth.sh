@@ -130,6 +130,72 @@ tcl=$out/synth.tcl
     echo '  puts {no reset port}'
     echo '}'
   fi
+
+  # RESET PINS
+  # The set and reset pins that the reset reaches through cells other than registers and macros,
+  # found from the netlist alone, and one line for each pin that takes a recovery check. In a unit
+  # the reset is rst_ni. With kept modules it is the output of the registers that rst_ni reaches
+  # (the reset synchronizer), whose own pins take no recovery check behind the false path.
+  cat <<'EOF'
+proc reset_pins_from {nets} {
+  set reset_pins [dict create]
+  foreach pin [all_registers -async_pins] {
+    dict set reset_pins [get_full_name $pin] 1
+  }
+  set stops [dict create]
+  foreach cell [all_registers -cells] {
+    dict set stops [get_full_name $cell] 1
+  }
+  set reached [dict create]
+  set seen [dict create]
+  set queue $nets
+  for {set index 0} {$index < [llength $queue]} {incr index} {
+    set net [lindex $queue $index]
+    if {[dict exists $seen [get_full_name $net]]} {
+      continue
+    }
+    dict set seen [get_full_name $net] 1
+    foreach pin [get_pins -quiet -of_objects $net -filter {direction == input}] {
+      if {[dict exists $reset_pins [get_full_name $pin]]} {
+        dict set reached [get_full_name $pin] $pin
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      if {[dict exists $stops [get_full_name $cell]] || [get_property $cell is_macro]} {
+        continue
+      }
+      foreach output [get_pins -quiet -of_objects $cell -filter {direction == output}] {
+        lappend queue {*}[get_nets -quiet -of_objects $output]
+      }
+    }
+  }
+  return [dict values $reached]
+}
+if {[llength [get_ports -quiet rst_ni]] > 0} {
+  set reset_pins [reset_pins_from [get_nets -of_objects [get_ports rst_ni]]]
+EOF
+  if [ -n "$keep" ]; then
+    cat <<'EOF'
+  set synchronizer_nets {}
+  foreach pin $reset_pins {
+    set cell [get_cells -of_objects $pin]
+    foreach output [get_pins -quiet -of_objects $cell -filter {direction == output}] {
+      lappend synchronizer_nets {*}[get_nets -quiet -of_objects $output]
+    }
+  }
+  set reset_pins [reset_pins_from $synchronizer_nets]
+  set recovery_from {}
+EOF
+  else
+    echo '  set recovery_from [list -from [get_ports rst_ni]]'
+  fi
+  cat <<'EOF'
+  puts {## reset pins}
+  puts "reset_pins [llength $reset_pins]"
+  puts {## recovery}
+  report_checks {*}$recovery_from -to [all_registers -async_pins] -group_path_count 10000000 -format end
+}
+EOF
   # PATHS BETWEEN KEPT MODULES
   # Nets of the top, named without the separator of a kept module, carry every path that leaves
   # a unit for another unit, a port or the top's own logic.
@@ -187,6 +253,16 @@ else
   # Every endpoint of the section is a reset pin, so its check is recovery.
   recovery=$(awk '/^Endpoint .*, slack / {print $NF; exit}' <<<"$reset_section")
   [ -n "$recovery" ] || problems+=("no recovery check on a path from the reset")
+
+  # Synthesis does not time hold, so the removal checks are left to the layout.
+  reset_pins=$(awk '$0 == "## reset pins" {f = 1; next} /^## / {f = 0} f && $1 == "reset_pins" {print $2}' "$rpt")
+  recovery_checks=$(awk '$0 == "## recovery" {f = 1; next} /^## / {f = 0} f && /^Endpoint / {print $2}' "$rpt" \
+    | sort -u | grep -c . || true)
+  if ! [[ $reset_pins =~ ^[0-9]+$ ]] || [ "$reset_pins" -lt 1 ]; then
+    problems+=("no reset pin that the reset drives")
+  elif [ "$recovery_checks" -ne "$reset_pins" ]; then
+    problems+=("recovery checks at $recovery_checks of the $reset_pins reset pins that the reset drives")
+  fi
 fi
 
 if [ -n "$keep" ]; then
@@ -251,6 +327,8 @@ sta_paths=$(awk '
   echo "netlist_tns_ns $sta_tns"
   [ -z "$keep" ] || echo "between_wns_ns $between"
   echo "reset_recovery_ns ${recovery:-unknown}"
+  echo "reset_pins ${reset_pins:-unknown}"
+  echo "reset_recovery_checks ${recovery_checks:-unknown}"
   echo "self_check ${self_check:-unknown}"
   echo "seconds $elapsed"
   echo "latest_path $latest (by the $latest_by)"
