@@ -557,8 +557,11 @@ class lmk_rec_tests;
 
     // Bursts 1 to 7 of the batch are dropped, each under the type it carries
     writer_types = '{default: 0};
-    for (int n = first + 1; n < first + 8 && n < env.mem.issued.size(); n++)
-      writer_types[env.mem.issued[n].data[0][7:0] % REC_TYPES]++;
+    for (int n = first + 1; n < first + 8 && n < env.mem.issued.size(); n++) begin
+      bit [7:0] kind = env.mem.issued[n].data[0][7:0];
+      lmk_check(kind < REC_TYPES, $sformatf("burst %0d carries type %0d", n, kind));
+      if (kind < REC_TYPES) writer_types[kind]++;
+    end
     $display("dropped at the writer by type: %p", writer_types);
     lmk_check(writer_types[REC_DUMP] > 0, "no DUMP record dropped at the writer");
     foreach (want[t]) want[t] = drops[t] + writer_types[t];

@@ -1104,7 +1104,7 @@ class lmk_sys_tests;
     lmk_check(created == 200, $sformatf("%0d records created from 200 edges", created));
     env.axil.read(R_REC_DROPS + 16'(4 * REC_EVENT), drops, resp);
     lmk_check(drops == created - 131, $sformatf("EVENT drops %0d, expected %0d", drops, created - 131));
-    for (int t = 0; t < 8; t++)
+    for (int t = 0; t < REC_TYPES; t++)
       if (t != int'(REC_EVENT)) expect_read(env, R_REC_DROPS + 16'(4 * t), 0, $sformatf("drops of type %0d", t));
     expect_read(env, R_REC_WR_INDEX, 3, "REC_WR_INDEX of a full ring");
     lmk_check(env.tb.irq[3], "error line low after drops");
@@ -1242,7 +1242,8 @@ class lmk_sys_tests;
       lmk_check(recs[k].flags[0] == ((k / 2) % 2 == 0), $sformatf("record %0d edge flag %0d", k,
                                                                     recs[k].flags[0]));
     end
-    for (int t = 0; t < 8; t++) expect_read(env, R_REC_DROPS + 16'(4 * t), 0, "drops under backpressure");
+    for (int t = 0; t < REC_TYPES; t++)
+      expect_read(env, R_REC_DROPS + 16'(4 * t), 0, $sformatf("drops of type %0d under backpressure", t));
     lmk_check(env.mem.max_outstanding <= 4, $sformatf("%0d bursts outstanding", env.mem.max_outstanding));
     $display("bursts %0d, most outstanding %0d", env.mem.bursts, env.mem.max_outstanding);
     report(env, "sys_axi_backpressure", start);
@@ -1933,8 +1934,8 @@ class lmk_sys_tests;
     bit [1:0] resp;
     int unsigned edges;
     int unsigned published;
-    int unsigned type_published[8];
-    int unsigned type_drops[8];
+    int unsigned type_published[REC_TYPES];
+    int unsigned type_drops[REC_TYPES];
     int unsigned total_drops;
     bit seen[bit [31:0]];
     longint unsigned previous_pulse = 0;
@@ -1979,12 +1980,14 @@ class lmk_sys_tests;
       foreach (env.mem.done[k]) begin
         lmk_axi_burst b = env.mem.done[k];
         bit [31:0] seq = b.data[0][63:32];
+        bit [7:0] kind = b.data[0][7:0];
         if (b.aw_cycle <= previous_pulse || b.b_cycle >= pulse) continue;
         if (b.resp == 2'b00 && !seen.exists(seq)) begin
           seen[seq] = 1;
           okay_before++;
           published++;
-          type_published[b.data[0][2:0]]++;
+          lmk_check(kind < REC_TYPES, $sformatf("round %0d: burst %0d carries type %0d", round, b.number, kind));
+          if (kind < REC_TYPES) type_published[kind]++;
         end
       end
 
@@ -2037,7 +2040,9 @@ class lmk_sys_tests;
                             round, recs[k].seq));
         seen[recs[k].seq] = 1;
         published++;
-        type_published[recs[k].type_[2:0]]++;
+        lmk_check(recs[k].type_ < REC_TYPES, $sformatf("round %0d: record %s of no known type", round,
+                                                       recs[k].sprint()));
+        if (recs[k].type_ < REC_TYPES) type_published[recs[k].type_]++;
       end
       check_order(recs, "after the restart");
       expect_read(env, R_REC_STATUS, 32'h2, "REC_STATUS after the round");
@@ -2050,7 +2055,7 @@ class lmk_sys_tests;
     env.axil.read(R_EVENT0_MISSED, missed, resp);
     env.axil.read(R_EVENT1_MISSED, data, resp);
     missed += data;
-    for (int t = 0; t < 8; t++) begin
+    for (int t = 0; t < REC_TYPES; t++) begin
       env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
       type_drops[t] = data;
       total_drops += data;
@@ -2062,7 +2067,7 @@ class lmk_sys_tests;
     lmk_check(type_published[REC_EVENT] + type_drops[REC_EVENT] == edges - missed,
               $sformatf("EVENT: %0d published and %0d dropped of %0d edges less %0d missed",
                         type_published[REC_EVENT], type_drops[REC_EVENT], edges, missed));
-    for (int t = 0; t < 8; t++)
+    for (int t = 0; t < REC_TYPES; t++)
       if (t != int'(REC_EVENT) && t != int'(REC_ERROR))
         lmk_check(type_drops[t] == 0 && type_published[t] == 0,
                   $sformatf("type %0d: %0d published, %0d dropped", t, type_published[t], type_drops[t]));
@@ -2147,15 +2152,15 @@ class lmk_sys_tests;
     longint unsigned event_time;
     bit [31:0] created;
     bit [31:0] storm_seq[2];
-    bit [31:0] drops_before[8];
-    bit [31:0] drops_after[8];
+    bit [31:0] drops_before[REC_TYPES];
+    bit [31:0] drops_after[REC_TYPES];
     bit [31:0] missed;
     bit [31:0] data;
     bit [1:0] resp;
     int unsigned edges;
     int unsigned total_drops;
-    int unsigned read_type[8];
-    int unsigned storm_type[8];
+    int unsigned read_type[REC_TYPES];
+    int unsigned storm_type[REC_TYPES];
     int unsigned slot_dumps[int];
     int unsigned slots[3] = '{3, 30, 17};
     bit seen[bit [31:0]];
@@ -2193,7 +2198,7 @@ class lmk_sys_tests;
     // Storm of 1.2 ms. Drop counters saturate at 65,535, so the storm is kept short enough for
     // exact counts
     env.axil.read(R_REC_NEXT_SEQ, storm_seq[0], resp);
-    for (int t = 0; t < 8; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops_before[t], resp);
+    for (int t = 0; t < REC_TYPES; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops_before[t], resp);
     event_time = log.sample_count(env.cycle());
     stop = 0;
     fork
@@ -2217,7 +2222,7 @@ class lmk_sys_tests;
       end
     join
     env.axil.read(R_REC_NEXT_SEQ, storm_seq[1], resp);
-    for (int t = 0; t < 8; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops_after[t], resp);
+    for (int t = 0; t < REC_TYPES; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops_after[t], resp);
     env.host.write(R_TIC_CTRL, 32'h0);
 
     // Drain until every created record is read or counted as dropped
@@ -2226,7 +2231,7 @@ class lmk_sys_tests;
       env.host.drain(recs);
       env.axil.read(R_REC_NEXT_SEQ, created, resp);
       total_drops = 0;
-      for (int t = 0; t < 8; t++) begin
+      for (int t = 0; t < REC_TYPES; t++) begin
         env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
         total_drops += data;
       end
@@ -2248,8 +2253,10 @@ class lmk_sys_tests;
       lmk_check(gaps == total_drops, $sformatf("%0d sequence gaps, %0d drops", gaps, total_drops));
     end
     foreach (recs[k]) begin
-      read_type[recs[k].type_[2:0]]++;
-      if (recs[k].seq >= storm_seq[0] && recs[k].seq < storm_seq[1]) storm_type[recs[k].type_[2:0]]++;
+      lmk_check(recs[k].type_ < REC_TYPES, $sformatf("record %s of no known type", recs[k].sprint()));
+      if (recs[k].type_ >= REC_TYPES) continue;
+      read_type[recs[k].type_]++;
+      if (recs[k].seq >= storm_seq[0] && recs[k].seq < storm_seq[1]) storm_type[recs[k].type_]++;
     end
     begin
       bit [31:0] dropped_events;
@@ -2259,12 +2266,16 @@ class lmk_sys_tests;
                           read_type[REC_EVENT], dropped_events, missed, edges));
     end
 
-    // Every source took part in the storm, read or dropped
-    for (int t = 0; t < 8; t++) begin
-      if (t == int'(REC_SYMBOLS) || t == int'(REC_ACQ)) continue;
+    // Every source took part in the storm, read or dropped. No attitude pair is enabled, so
+    // there must be no DIFF record at all.
+    for (int t = 0; t < REC_TYPES; t++) begin
+      if (t == int'(REC_SYMBOLS) || t == int'(REC_ACQ) || t == int'(REC_DIFF)) continue;
       lmk_check(storm_type[t] + drops_after[t] - drops_before[t] > 0,
                 $sformatf("type %0d: no record created during the storm", t));
     end
+    lmk_check(read_type[REC_DIFF] == 0 && drops_after[REC_DIFF] == 0,
+              $sformatf("DIFF: %0d read and %0d dropped with no pair enabled", read_type[REC_DIFF],
+                        drops_after[REC_DIFF]));
 
     // Dumps of a slot follow one another epoch by epoch, so a missing epoch is a dropped dump
     begin
@@ -2304,7 +2315,7 @@ class lmk_sys_tests;
 
     $display("all sources: %0d records, %0d dropped, storm seq %0d to %0d", recs.size(), total_drops,
              storm_seq[0], storm_seq[1]);
-    for (int t = 0; t < 8; t++)
+    for (int t = 0; t < REC_TYPES; t++)
       $display("  type %0d: %0d read, %0d in the storm, %0d dropped", t, read_type[t], storm_type[t],
                drops_after[t]);
     all_sources_symbols(env);
@@ -2331,7 +2342,7 @@ class lmk_sys_tests;
     bit [31:0] newest;
     bit [31:0] created;
     bit [31:0] data;
-    bit [31:0] drops[8];
+    bit [31:0] drops[REC_TYPES];
     bit [31:0] seq_before;
     bit [1:0] resp;
     bit busy;
@@ -2345,8 +2356,8 @@ class lmk_sys_tests;
     int unsigned seed = 1;
     int unsigned slots = 40;
     int unsigned total_drops;
-    int unsigned made[8];
-    int unsigned read_type[8];
+    int unsigned made[REC_TYPES];
+    int unsigned read_type[REC_TYPES];
     bit stop;
 
     env.max_cycles = env.cycle() + 2_800_000;
@@ -2409,7 +2420,7 @@ class lmk_sys_tests;
     env.host.write(R_EVENT_CTRL, 32'hF3);
     acq.acq_setup(9, BAND_GPS, 0, 1, 0, 1, 0, 1, 1);
     env.axil.read(R_REC_NEXT_SEQ, seq_before, resp);
-    for (int t = 0; t < 8; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops[t], resp);
+    for (int t = 0; t < REC_TYPES; t++) env.axil.read(R_REC_DROPS + 16'(4 * t), drops[t], resp);
     stop = 0;
     fork
       begin
@@ -2439,7 +2450,7 @@ class lmk_sys_tests;
       env.host.drain(recs);
       env.axil.read(R_REC_NEXT_SEQ, created, resp);
       total_drops = 0;
-      for (int t = 0; t < 8; t++) begin
+      for (int t = 0; t < REC_TYPES; t++) begin
         env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
         total_drops += data;
       end
@@ -2449,13 +2460,14 @@ class lmk_sys_tests;
               $sformatf("%0d created, %0d read and %0d dropped", created, recs.size(), total_drops));
     check_order(recs, "symbols and search");
     foreach (recs[k]) begin
-      read_type[recs[k].type_[2:0]]++;
+      lmk_check(recs[k].type_ < REC_TYPES, $sformatf("record %s of no known type", recs[k].sprint()));
+      if (recs[k].type_ < REC_TYPES) read_type[recs[k].type_]++;
       if (recs[k].type_ == 8'(REC_SYMBOLS))
         lmk_check(recs[k].slot < slots && recs[k].aux == 1 && recs[k].word[1][7:0] == 8'd20 && recs[k].word[0] == 20,
                   $sformatf("SYMBOLS record %s, expected one symbol of 20 ms from epoch 20 of slots 0 to %0d",
                             recs[k].sprint(), slots - 1));
     end
-    for (int t = 0; t < 8; t++) begin
+    for (int t = 0; t < REC_TYPES; t++) begin
       env.axil.read(R_REC_DROPS + 16'(4 * t), data, resp);
       made[t] = read_type[t] + data - drops[t];
     end
@@ -2464,9 +2476,10 @@ class lmk_sys_tests;
     lmk_check(made[REC_ACQ] == 1, $sformatf("%0d ACQ records created, one search", made[REC_ACQ]));
     lmk_check(made[REC_STATUS] == slots, $sformatf("%0d STATUS records created for %0d disabled slots",
                                                   made[REC_STATUS], slots));
+    lmk_check(made[REC_DIFF] == 0, $sformatf("%0d DIFF records created with no pair enabled", made[REC_DIFF]));
     $display("all sources with symbols and search: %0d records created from sequence %0d, %0d dropped",
              created - seq_before, seq_before, total_drops);
-    for (int t = 0; t < 8; t++) $display("  type %0d: %0d created after the reset", t, made[t]);
+    for (int t = 0; t < REC_TYPES; t++) $display("  type %0d: %0d created after the reset", t, made[t]);
   endtask
 
 
