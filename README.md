@@ -256,7 +256,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | --- | --- |
 | Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and the paths from `m_axi_bvalid_i` and `m_axi_bresp_i` into the record writer now meet (+2.89 ns at worst, into the unissued count); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
 | Layout of the top | the top from the routed units (`make pnr-top`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
-| Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.141 ns at best (second attempt, `make pnr-unit UNIT=bsync`; 0.155 ns before) (`make pnr-unit UNIT=bsync` with the setup margin of the unit config; 0.234 ns without it), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
+| Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.141 ns at best (`make pnr-unit UNIT=bsync` with the setup margin of the unit config and its own router seed, second attempt), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
 | Attitude state in flops | the per-slot phases and rates (3,888 bits), the per-pair half-cycle states (2,880 bits) and slip histories (2,988 bits) of lmk_att are held in flops, each array under the 4,096-bit size of a macro, so most of the unit's 14,490 registers are state |
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
 | C/N0 at 25 dB-Hz | the closed-loop mean reads 2.0 to 7.8 dB low at 25 dB-Hz at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms (best figures in the table above, `make loop-targets`), so the C/N0 campaign fails on those points; the estimator alone reads within 1.3 dB of 25 dB-Hz at every length on phase-true prompts (`make test-one TEST=py_loop_bounds`), and each of the five low runs slipped (2, 18, 24, 99 and 9 half cycles) and held no lock over its last 200 ms, so the loss is the loop's and not the estimator's; from 30 dB-Hz up every length reads within 2 dB on the campaign's seed 1, while seeds 2 and 3 of the same campaign (`+ONLY=cn0 +SEED=<n>`) read GPS 20 ms at 30 dB-Hz 18.1 dB-Hz on seed 3 after slips, and every other point from 30 dB-Hz up within 2 dB |
