@@ -463,7 +463,7 @@ Ports
      - input sample counter of the timebase, for the sample_time of error records
    * - error_i
      - in
-     - 8
+     - 9
      - one-cycle pulses, bit k for error code k + 1
    * - cfg_i, status_o
      - in, out

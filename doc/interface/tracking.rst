@@ -60,7 +60,7 @@ Arming
   Of CTRL the engine takes chip, ms_in_bit, int_len, spacing, partial, wipe and profile, and ignores the other fields.
   Its dump_cnt and part_cnt read back as written until the slot's first epoch sample loads them.
   The arm is refused with SLVERR if the slot is neither idle nor faulted (a faulted slot is accepted once its fault record is written), if a parameter is invalid (GPS PRN outside 1 to 37, int_len outside 1 to 20, partial not below int_len, ms_in_bit above 19, chip not below the code length), or if the start block is not at least two blocks of its band after the newest complete block of that band.
-  An arm clears the three shadow words, even when it is refused, so a shadow word with an uncorrectable error can be repaired.
+  An arm of an idle or faulted slot clears the three shadow words, even when it is refused, so a shadow word with an uncorrectable error can be repaired.
   An accepted arm increments the slot's four-bit generation, clears both request numbers and sets the state to armed.
 
 Start
