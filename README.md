@@ -166,39 +166,40 @@ The loop section states no profile for 25 dB-Hz, so the campaign keeps its profi
 
 ### Equivalence
 
-Every unit's synthesized netlist was proved equal to its RTL by `make equiv`, with the SRAM macros compared at their pins, in one run on the RTL of `2b82b06` (three threads, beside other runs) and, for the front end and the attitude unit changed after it, in a run on `327b437` (`make equiv EQUIV_UNITS="dfe att"`):
+Every unit's synthesized netlist was proved equal to its RTL by `make equiv`, with the SRAM macros compared at their pins, in one run on `8c188ea`, whose RTL is that of `4114a69` (four threads, with no other run on the machine):
 
 | Unit | Cells | Result | Seconds |
 | --- | --- | --- | --- |
-| lmk_dfe | 67,347 | proved | 83 |
-| lmk_cgen | 2,137 | proved | 3 |
-| lmk_tbase | 8,666 | proved | 8 |
-| lmk_rec | 8,308 | proved | 7 |
-| lmk_sched | 200,914 | proved | 166 |
-| lmk_corr | 35,819 | proved | 53 |
-| lmk_csr | 21,607 | proved | 22 |
-| lmk_loop | 79,513 | proved | 77 |
-| lmk_bsync | 71,565 | proved | 50 |
-| lmk_snap | 7,058 | proved | 14 |
-| lmk_acq | 86,591 | proved | 68 |
-| lmk_att | 74,009 | proved | 80 |
-| lmk_aid | 3,963 | proved | 3 |
+| lmk_dfe | 67,347 | proved | 39 |
+| lmk_cgen | 2,137 | proved | 1 |
+| lmk_tbase | 8,666 | proved | 4 |
+| lmk_rec | 9,137 | proved | 6 |
+| lmk_sched | 200,914 | proved | 77 |
+| lmk_corr | 35,870 | proved | 24 |
+| lmk_csr | 21,607 | proved | 14 |
+| lmk_loop | 79,513 | proved | 43 |
+| lmk_bsync | 71,565 | proved | 27 |
+| lmk_snap | 7,058 | proved | 9 |
+| lmk_acq | 86,591 | proved | 29 |
+| lmk_att | 74,009 | proved | 43 |
+| lmk_aid | 3,963 | proved | 2 |
 
 ### Synthesis
 
 Synthesis runs at the slow corner (1.08 V, 125 C) against a 12.5 ns clock.
 The slack is given twice: by the synthesis tool's layout estimate, which is its own verdict on the clock, and by its timing of the mapped netlist before placement.
 Each unit is synthesized alone against the unit constraints (`syn/lmk_unit.sdc`), which leave an output 1.75 ns and give an input what a registered neighbor leaves, so a unit that meets alone keeps its boundary inside the whole design.
-Every row below comes from one run of `make synth-top` on `327b437`, which synthesizes each unit with `make synth-<unit>` and then the whole.
+Every row below comes from one run of `make synth-top` on `4114a69`, which synthesizes each unit with `make synth-<unit>` and then the whole.
+A second run on `8c188ea`, whose RTL is that of `4114a69`, gave the same figures, and the paths between units given below are from its report.
 
 | Unit | Cells | Slack by the estimate | Netlist WNS / TNS | Target |
 | --- | --- | --- | --- | --- |
 | lmk_dfe | 67,347 | +0.08 ns | -2.35 / -191.5 ns | `make synth-dfe` |
 | lmk_cgen | 2,137 | +0.85 ns | +1.40 ns | `make synth-cgen` |
 | lmk_sched | 200,914 | +0.01 ns | +0.60 ns | `make synth-sched` |
-| lmk_corr | 35,819 | +0.05 ns | -1.44 / -57.5 ns | `make synth-corr` |
+| lmk_corr | 35,870 | +0.07 ns | -1.42 / -51.7 ns | `make synth-corr` |
 | lmk_tbase | 8,666 | +0.04 ns | -1.33 / -14.3 ns | `make synth-tbase` |
-| lmk_rec | 8,308 | +0.36 ns | +1.27 ns | `make synth-rec` |
+| lmk_rec | 9,137 | +0.55 ns | +0.83 ns | `make synth-rec` |
 | lmk_csr | 21,607 | +0.22 ns | +1.07 ns | `make synth-csr` |
 | lmk_loop | 79,513 | +0.005 ns | -2.06 / -344.3 ns | `make synth-loop` |
 | lmk_bsync | 71,565 | +0.01 ns | +0.18 ns | `make synth-bsync` |
@@ -206,31 +207,32 @@ Every row below comes from one run of `make synth-top` on `327b437`, which synth
 | lmk_acq | 86,591 | +0.19 ns | +0.64 ns | `make synth-acq` |
 | lmk_att | 74,009 | +0.14 ns | -2.07 / -60.5 ns | `make synth-att` |
 | lmk_aid | 3,963 | +0.49 ns | +1.11 ns | `make synth-aid` |
-| lmk_top, units kept whole | 1,281,851 | +0.41 ns | -4.59 / -16,562 ns | `make synth-top` |
+| lmk_top, units kept whole | 1,283,344 | +0.43 ns | -4.59 / -15,961 ns | `make synth-top` |
 
 Every unit drives its outputs from flops, and the front-end pins pass one register at the top.
 `make synth-top` synthesizes every unit of `SYNTH_UNITS` once against the unit constraints (the engine and the front end once each), then the top from the units' netlists with each unit kept whole, and times the whole netlist, the paths between units included, against `syn/lmk_top.sdc` at 12.5 ns with 0.25 ns of uncertainty.
-Its estimate is the release's figure, because it times the design as it is laid out, from the same unit netlists, and the whole meets the clock with 0.41 ns to spare.
+Its estimate is the release's figure, because it times the design as it is laid out, from the same unit netlists, and the whole meets the clock with 0.43 ns to spare.
 The flat synthesis of the earlier release (-0.78 ns) is no longer run, because it rebuilt the units across their borders into a netlist that no layout takes.
 The netlist timing is before repair, with wires taken by fan-out for a die of a million cells, so paths inside a unit time longer in the whole than alone, and its worst path (-4.59 ns) lies inside the front end's notch sections.
-The report's section `between` lists the worst endpoints of the whole, and the front end's notch sections head it (-1.95 ns) with paths that run inside the front end.
+The report's section `between` lists the 1,000 worst paths through the top's own nets, up to +1.53 ns; paths that run inside the front end's notch sections head it (-1.95 ns).
+Of the paths between units in it, the worst runs from the front-end pin register into the time base's event tags (+0.09 ns), then from the register file into the loop's lock margins (+0.16 ns) and into the front ends' AGC window counts (+0.95 ns), and from the scheduler into the engines' NCOs (+1.35 ns).
+No path from `m_axi_bvalid_i` or `m_axi_bresp_i` is among them; a rerun of the same synthesis with a report of those ports added gave +2.89 ns at worst, into the record writer's unissued count.
 
 Paths between units were mended in the RTL where the netlist timing of the whole missed, at `da0e29f` and at `2b82b06`:
 
-| From | To | Netlist slack before | At `327b437` | Change |
+| From | To | Netlist slack before | At `4114a69` | Change |
 | --- | --- | --- | --- | --- |
-| register file | time base, PPS edge sum (`pps_next_q`) | -3.00 ns | met | the sum takes the period from a copy one cycle behind |
-| register file | time base, periodic TIC sum (`periodic_next_q`) | -2.31 ns | met | as the PPS sum |
+| register file | time base, PPS edge sum (`pps_next_q`) | -3.00 ns | above +1.53 ns | the sum takes the period from a copy one cycle behind |
+| register file | time base, periodic TIC sum (`periodic_next_q`) | -2.31 ns | above +1.53 ns | as the PPS sum |
 | front-end pin register (`master_strobe_q`) | time base, event tags | -2.27 ns | +0.09 ns | a tag is kept as N - 2 and the strobe, and formed where it is read |
-| scheduler's round count | engines, NCO code sums (`u_nco.const_before_q`) | -1.52 ns | met | the partial sums are formed in every cycle and the constants load on a copy of the prepare pulse |
-| register file | time base, TIC backlog and miss pulse | -1.51 ns | met | the misses only pick among next backlogs formed from the backlog alone |
-| register file | front end, AGC step | -1.21 ns | met | the target and dead band are copied in the window's last cycle and compared with the published count in the next (`5fab701`) |
-| time base, TIC sample (`tic_sample_q`) | attitude unit, walk's gap flag (`u_walk.gap_q`) | -1.65 ns at `2b82b06` | +2.47 ns | the walk copies the TIC sample and forms its difference from the previous one in three registered parts in every cycle, so the start only compares them (`156d0ae`) |
-| register file (DC_SHIFT) | front end, blanker count (`u_blank.count_q`) | -0.43 ns at `2b82b06` | met | the DC estimate is shifted by the previous step's shift, and the window end is looked up from one flag per window length (`0926166`, `fe393a6`) |
+| scheduler's round count | engines, NCO code sums (`u_nco.const_before_q`) | -1.52 ns | above +1.53 ns | the partial sums are formed in every cycle and the constants load on a copy of the prepare pulse |
+| register file | time base, TIC backlog and miss pulse | -1.51 ns | above +1.53 ns | the misses only pick among next backlogs formed from the backlog alone |
+| register file | front end, AGC step | -1.21 ns | above +1.53 ns | the target and dead band are copied in the window's last cycle and compared with the published count in the next (`5fab701`) |
+| time base, TIC sample (`tic_sample_q`) | attitude unit, walk's gap flag (`u_walk.gap_q`) | -1.65 ns at `2b82b06` | above +1.53 ns | the walk copies the TIC sample and forms its difference from the previous one in three registered parts in every cycle, so the start only compares them (`156d0ae`) |
+| register file (DC_SHIFT) | front end, blanker count (`u_blank.count_q`) | -0.43 ns at `2b82b06` | above +1.53 ns | the DC estimate is shifted by the previous step's shift, and the window end is looked up from one flag per window length (`0926166`, `fe393a6`) |
 
 The PPS and TIC periods now act one cycle later, which the Timebase section restates, and no other latency moved.
 On the changes, `unit_corr` (seeds 1 and 2), `unit_sched` (seeds 1 to 3), `unit_dfe` (seeds 1 to 6), `track_words`, `track_all48`, `sim_track_nco_sum` and the top-level tests of the time base and registers pass, and the whole test list runs on them in CI.
-Between units, only the top port `m_axi_bresp_i` into the record writer's age count (`u_writer.age_q`) still misses at `327b437`, by 0.09 ns, and is listed as a known issue.
 
 The dump and latch merges at the top pick their round-robin winner on one-hot words, because with the index arithmetic of the release the latch merge's own grant path was 1.26 ns short by the netlist timing of the whole.
 
@@ -238,15 +240,15 @@ The dump and latch merges at the top pick their round-robin winner on one-hot wo
 
 The layout and its figures are in `syn/pnr/README.rst`.
 The block is laid out in two levels: every unit alone as a block, from one config and one SDC (`make pnr-units`, figures by `make pnr-unit-report`), then the top from the routed units, with its own registers between them (`make pnr-top`).
-The unit grid stops at Metal5 (TopMetal1 in the loop and the bit synchronization) and leaves TopMetal1 and TopMetal2 to the top.
-Every unit laid out is routed with no unrouted net, no DRC fault from the router and no antenna fault, and its routed netlist is proved equal to its RTL.
-At the release RTL (`cc5ae3e`) the snapshot, search and code generator closed setup and hold at both corners, and their RTL has not changed since.
-Every other unit was laid out again on its final RTL by `make pnr-unit UNIT=<unit>`, and each meets every target at both corners except the bit synchronization (setup -0.155 ns at the slow corner, a known issue): the front end with its blanker and notch sections, the engine and time base with the mended paths between units, the scheduler, register file and record unit with the aiding changes, the attitude unit, the aiding intake (setup +0.999 ns slow and +2.006 ns fast, hold +0.261 ns and +0.149 ns, 1.057 mm2 with four macros), and the loop with its new lock detectors and the aiding port (setup +0.007 ns slow and +1.540 ns fast, hold +0.280 ns and +0.104 ns, 8.877 mm2).
+The unit grid stops at Metal5 (TopMetal1 in the units of `LMK_TOP_LAYER_UNITS`: the loop, the bit synchronization and the aiding intake) and leaves TopMetal1 and TopMetal2 to the top.
+Every unit was laid out on the RTL of this release by `make pnr-unit UNIT=<unit>`, with the release of its reset timed as recovery and removal.
+Each is routed with no unrouted net, no DRC fault from the router and no antenna fault, with both supply nets joined, and its routed netlist is proved equal to its RTL.
+Each meets setup, hold, recovery and removal at both corners, except the bit synchronization (setup -0.141 ns at the slow corner, a known issue).
 The top layout (`make pnr-top`, 26 blocks on a die of 97.2 mm2, from the units at `da0e29f`) places its blocks from their sizes and reaches the global route in 15 minutes, but does not complete there: the wires between the blocks overflow the tracks over them (10.8 million tracks of overflow in the first routes, 7.7 million after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free and each unit's pins were placed without regard to its neighbors.
 Before the global route, the clock tree reaches its 1,792 sinks with 2.48 to 5.48 ns of latency, setup misses by 3.05 ns on placement estimates and hold is met at +0.020 ns, and the top's netlist after the clock tree was proved equal to its RTL with every unit a black box.
 The routes, the router's DRC, the antennas, the TopMetal1 check, the extracted slack at both corners, the proof of the routed top and the PDK's DRC of the top are therefore not measured, and `syn/pnr/README.rst` gives what the units' layouts must change.
 The aiding intake is in `PNR_UNITS` and has a place in the top's small column, but the top layout has not been run with it.
-On `4114a69` the netlist of `make synth-top` passed `sys_reg_reset` from unknown values with every control output, the aiding port's TREADY included, known on all 19,558 cycles after reset (`make gatelevel-synth`), and the top module with the thirteen routed units passed `sys_reg_reset`, `sys_reg_rw_random` and `track_tic_dump` the same way (`make gatelevel-units`); the routed engine and code generator pass their unit benches (`make gatelevel-engine`, `make gatelevel-cgen`). Every unit was laid out again with its reset release timed as recovery and removal, and every one meets both corners but the bit synchronization (setup -0.141 ns at the slow corner); the figures are in `syn/pnr/README.rst`.
+On `4114a69` the netlist of `make synth-top` passed `sys_reg_reset` from unknown values with every control output, the aiding port's TREADY included, known on all 19,558 cycles after reset (`make gatelevel-synth`), and the top module with the thirteen routed units passed `sys_reg_reset`, `sys_reg_rw_random` and `track_tic_dump` the same way (`make gatelevel-units`); the routed engine and code generator pass their unit benches (`make gatelevel-engine`, `make gatelevel-cgen`).
 
 ## Known issues
 
@@ -254,7 +256,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 
 | Item | Reason |
 | --- | --- |
-| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and no path from `m_axi_bvalid_i` or `m_axi_bresp_i` is among its 1,000 worst paths between units, which reach +1.53 ns (a rerun of the same synthesis with a report of those ports added gave +2.89 ns at worst, into the record writer's unissued count); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
+| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and its paths between units meet by the netlist timing (+0.09 ns at worst); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
 | Layout of the top | the top from the routed units (`make pnr-top`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
 | Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.141 ns at best (`make pnr-unit UNIT=bsync` with the setup margin of the unit config and its own router seed, second attempt), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
 | Attitude state in flops | the per-slot phases and rates (3,888 bits), the per-pair half-cycle states (2,880 bits) and slip histories (2,988 bits) of lmk_att are held in flops, each array under the 4,096-bit size of a macro, so most of the unit's 14,490 registers are state |
@@ -279,7 +281,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | C/N0 loss with a tone 20 dB above the noise | the 3 dB target is met only once software widens the AGC's dead band (the tone setting of the front-end section); with a dead band of 7 around a 10 % target one gain step carries the top-bin count across the band, the gain toggles in almost every window, the 0.5 dB modulation of the tone passes the notch, and the GPS band loses 4.1 dB (`track_dfe_tone20_default`), of which the quantization error of the input accounts for 1.5 dB; the AGC does not change its setting by itself when a section engages |
 | Aiding intake ledger not proved | the proof `lmk_aid_intake` shows the ready rule, the FIFO level, single exits and held, checked drain writes with their bound, but not that no message is lost, duplicated or reordered: the checker's chosen-message properties stay out of it, because PDR left the bits of the drain write undecided after 20 minutes even on a copy with a FIFO of four messages (see `formal/README.rst`); the order and contents are checked in simulation by the top-level ledger of `dv/tb/lmk_aid_props.sv` and by `unit_aid` |
 | Arming from truth during roll | the search bench's arm from truth during the roll (`truth` of `lmk_acq_bench`, used by the clone-during-roll tests and the aided clone) takes the carrier and code phases of the rolling antenna but the carrier and code rates of the body, without the antenna's motion (up to 3.3 Hz at 4 rpm on the 3 m body, scaled by the sine of the satellite's angle off the roll axis), so those slots start with that rate error and the loop pulls it in; the attitude test's sources take their rate from the roll's truth |
-| Loop timing margin | the loop with the aiding port meets the clock by 0.005 ns on the synthesis estimate (`make synth-loop`) and by 0.007 ns at the slow corner in its own layout (`make pnr-unit UNIT=loop`), and its netlist timing before repair misses by 2.06 ns, so a small change of the loop can take it past the clock |
+| Loop timing margin | the loop with the aiding port meets the clock by 0.005 ns on the synthesis estimate (`make synth-loop`) and by 0.062 ns at the slow corner in its own layout (`make pnr-unit UNIT=loop`), and its netlist timing before repair misses by 2.06 ns, so a small change of the loop can take it past the clock |
 | Single C/N0 readings | the mean reading meets the 2 dB of the loop section, but about 12 % of single readings 40 pairs after a restart lie outside 2 dB at 45 dB-Hz and 5 ms on phase-true prompts (`make test-one TEST=py_loop_bounds`), so software that acts on one reading sees that spread |
 | Mutant script | `scripts/mutants.py relocate` moves a row to any single line with the same text, even with other lines around it, and a row that names a seed missing from the test list stops the whole run at its baseline; the mutant run takes every test in the simulator, while the list runs most of them in Verilator |
 | Front-end bench stimulus | the AGC runs of `unit_dfe` now draw samples from three or four steps so that every offset reaches the top histogram bin in both simulators, so the narrowest sample spreads (one or two steps) are no longer driven |
