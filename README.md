@@ -256,7 +256,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 
 | Item | Reason |
 | --- | --- |
-| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and its paths between units meet by the netlist timing (+0.09 ns at worst); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
+| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and its paths between units and the top's own registers meet by the netlist timing (+0.09 ns at worst); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
 | Layout of the top | the top from the routed units (`make pnr-top`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
 | Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.141 ns at best (`make pnr-unit UNIT=bsync` with the setup margin of the unit config and its own router seed, second attempt), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
 | Attitude state in flops | the per-slot phases and rates (3,888 bits), the per-pair half-cycle states (2,880 bits) and slip histories (2,988 bits) of lmk_att are held in flops, each array under the 4,096-bit size of a macro, so most of the unit's 14,490 registers are state |
