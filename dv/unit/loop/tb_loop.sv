@@ -10,11 +10,19 @@ module tb_loop;
   localparam int unsigned BUDGET = 400;
   localparam int unsigned DUMP_CYCLES = 73;  // LOOP_DUMP_CYCLES of the specification
 
+  // A run with this many errors has its verdict, and a fault that fails on every cycle would
+  // otherwise run to the end of the scenarios and past the test's wall-clock limit.
+  localparam int unsigned ERROR_LIMIT = 100;
+
   int errors = 0;
 
   function automatic void fail(string text);
     errors++;
     $error("%s", text);
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED: unit_loop stopped at %0d errors", errors);
+      $finish;
+    end
   endfunction
 
   `include "loop/loop_harness.svh"
