@@ -216,20 +216,21 @@ The flat synthesis of the earlier release (-0.78 ns) is no longer run, because i
 The netlist timing is before repair, with wires taken by fan-out for a die of a million cells, so paths inside a unit time longer in the whole than alone, and its worst path (-4.59 ns) lies inside the front end's notch sections.
 The report's section `between` lists the 1,000 worst paths through the top's own nets, up to +1.53 ns; paths that run inside the front end's notch sections head it (-1.95 ns).
 Of the paths between units in it, the worst runs from the front-end pin register into the time base's event tags (+0.09 ns), then from the register file into the loop's lock margins (+0.16 ns) and into the front ends' AGC window counts (+0.95 ns), and from the scheduler into the engines' NCOs (+1.35 ns).
+The section gives one path for each endpoint, its worst, so a path between units into an endpoint whose worst path runs inside its unit is not shown; the record unit's drop counters (-1.18 ns) and the notch sections' tone sums are such endpoints, and no path between units into them is timed here.
 No path from `m_axi_bvalid_i` or `m_axi_bresp_i` is among them; a rerun of the same synthesis with a report of those ports added gave +2.89 ns at worst, into the record writer's unissued count.
 
 Paths between units were mended in the RTL where the netlist timing of the whole missed, at `da0e29f` and at `2b82b06`:
 
 | From | To | Netlist slack before | At `4114a69` | Change |
 | --- | --- | --- | --- | --- |
-| register file | time base, PPS edge sum (`pps_next_q`) | -3.00 ns | above +1.53 ns | the sum takes the period from a copy one cycle behind |
-| register file | time base, periodic TIC sum (`periodic_next_q`) | -2.31 ns | above +1.53 ns | as the PPS sum |
+| register file | time base, PPS edge sum (`pps_next_q`) | -3.00 ns | +1.53 ns or more | the sum takes the period from a copy one cycle behind |
+| register file | time base, periodic TIC sum (`periodic_next_q`) | -2.31 ns | +0.48 ns or more | as the PPS sum |
 | front-end pin register (`master_strobe_q`) | time base, event tags | -2.27 ns | +0.09 ns | a tag is kept as N - 2 and the strobe, and formed where it is read |
-| scheduler's round count | engines, NCO code sums (`u_nco.const_before_q`) | -1.52 ns | above +1.53 ns | the partial sums are formed in every cycle and the constants load on a copy of the prepare pulse |
-| register file | time base, TIC backlog and miss pulse | -1.51 ns | above +1.53 ns | the misses only pick among next backlogs formed from the backlog alone |
-| register file | front end, AGC step | -1.21 ns | above +1.53 ns | the target and dead band are copied in the window's last cycle and compared with the published count in the next (`5fab701`) |
-| time base, TIC sample (`tic_sample_q`) | attitude unit, walk's gap flag (`u_walk.gap_q`) | -1.65 ns at `2b82b06` | above +1.53 ns | the walk copies the TIC sample and forms its difference from the previous one in three registered parts in every cycle, so the start only compares them (`156d0ae`) |
-| register file (DC_SHIFT) | front end, blanker count (`u_blank.count_q`) | -0.43 ns at `2b82b06` | above +1.53 ns | the DC estimate is shifted by the previous step's shift, and the window end is looked up from one flag per window length (`0926166`, `fe393a6`) |
+| scheduler's round count | engines, NCO code sums (`u_nco.const_before_q`) | -1.52 ns | +1.53 ns or more | the partial sums are formed in every cycle and the constants load on a copy of the prepare pulse |
+| register file | time base, TIC backlog and miss pulse | -1.51 ns | +1.53 ns or more | the misses only pick among next backlogs formed from the backlog alone |
+| register file | front end, AGC step | -1.21 ns | +1.20 ns or more | the target and dead band are copied in the window's last cycle and compared with the published count in the next (`5fab701`) |
+| time base, TIC sample (`tic_sample_q`) | attitude unit, walk's gap flag (`u_walk.gap_q`) | -1.65 ns at `2b82b06` | +1.53 ns or more | the walk copies the TIC sample and forms its difference from the previous one in three registered parts in every cycle, so the start only compares them (`156d0ae`) |
+| register file (DC_SHIFT) | front end, blanker count (`u_blank.count_q`) | -0.43 ns at `2b82b06` | +1.53 ns or more | the DC estimate is shifted by the previous step's shift, and the window end is looked up from one flag per window length (`0926166`, `fe393a6`) |
 
 The PPS and TIC periods now act one cycle later, which the Timebase section restates, and no other latency moved.
 On the changes, `unit_corr` (seeds 1 and 2), `unit_sched` (seeds 1 to 3), `unit_dfe` (seeds 1 to 6), `track_words`, `track_all48`, `sim_track_nco_sum` and the top-level tests of the time base and registers pass, and the whole test list runs on them in CI.
@@ -256,7 +257,7 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 
 | Item | Reason |
 | --- | --- |
-| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and its paths between units and the top's own registers meet by the netlist timing (+0.09 ns at worst); the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
+| Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and the paths between units and the top's own registers that its report shows meet by the netlist timing (+0.09 ns at worst), while a path between units into an endpoint with a worse path inside its unit, such as the record unit's drop counters, is not shown; the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
 | Layout of the top | the top from the routed units (`make pnr-top`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
 | Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.141 ns at best (`make pnr-unit UNIT=bsync` with the setup margin of the unit config and its own router seed, second attempt), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
 | Attitude state in flops | the per-slot phases and rates (3,888 bits), the per-pair half-cycle states (2,880 bits) and slip histories (2,988 bits) of lmk_att are held in flops, each array under the 4,096-bit size of a macro, so most of the unit's 14,490 registers are state |
