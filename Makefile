@@ -195,6 +195,9 @@ pnr-unit:
 	$(MAKE) --no-print-directory pnr-unit-report PNR_UNITS=$(UNIT)
 
 # Every unit is tried, and the target fails if any of them did.
+pnr-unit-%:
+	$(MAKE) --no-print-directory pnr-unit UNIT=$*
+
 pnr-units:
 	@failed=; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
@@ -204,6 +207,26 @@ pnr-units:
 
 pnr-unit-report:
 	$(PYTHON) syn/pnr/report.py --units $(PNR_UNIT_WORK) $(PNR_UNITS)
+
+# RELEASE LAYOUT
+# make pnr is the layout of a release, after make synth. The top is far past 40,000 cells, so it is
+# laid out unit by unit: every unit of PNR_UNITS, PNR_JOBS flows at a time, each tried whatever the
+# others did. The netlist of make synth then runs a top-level test at gate level. The target fails
+# if a unit misses any figure of the report, if a layout or proof did not finish, or if the
+# gate-level run fails.
+PNR_JOBS ?= 2
+
+.PHONY: pnr
+
+pnr:
+	@test -r $(SYNTH_TOP)/lmk_top.v || { echo "pnr: no netlist in $(SYNTH_TOP), run make synth first"; exit 1; }
+	@failed=; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || failed="$$failed layout"; \
+	$(MAKE) --no-print-directory gatelevel-synth || failed="$$failed gatelevel-synth"; \
+	echo "pnr: figures of every unit"; \
+	$(MAKE) --no-print-directory pnr-unit-report || failed="$$failed report"; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }; \
+	echo "pnr: every unit met, and the netlist of make synth passed $(GATE_SYNTH_TEST) at gate level"
 
 # TOP LAYOUT
 # lmk_top from the routed units of PNR_UNITS as blocks (syn/pnr/top), with the top module of the
