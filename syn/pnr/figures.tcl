@@ -12,6 +12,119 @@ foreach corner $::env(CORNERS) {
   puts $out [format "hold_tns_ns %.4f" [expr {[sta::total_negative_slack_scene_cmd $scene min] * 1e9}]]
 }
 
+# CONSTRAINTS
+# The clock and the port delays as the final report timed them, read back from the timer's own
+# copy of the constraints, so that a layout run against an eased SDC cannot pass. The smallest
+# uncertainty of any kind (of the clock, between clocks or at a pin) stands for each check. A port
+# counts a delay only against the clock of clk_i, at both edges, and a delay or uncertainty line
+# that is not understood is counted, which the report refuses.
+set constraints_file $::env(REPORTS_DIR)/6_constraints.sdc
+write_sdc -digits 6 $constraints_file
+set clock_name {}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+    if {[get_full_name $source] eq "clk_i"} {
+      set clock_name [get_full_name $clock]
+      set clock_period [expr {[$clock period] * 1e9}]
+    }
+  }
+}
+
+set uncertainty [dict create setup {} hold {}]
+set port_delays [dict create]
+set unparsed 0
+# The file is written in the timer's own time unit.
+set time_scale [expr {[sta::unit_scale time] * 1e9}]
+set sdc [open $constraints_file r]
+while {[gets $sdc line] >= 0} {
+  set command [lindex [split [string trim $line]] 0]
+  if {$command ni {set_clock_uncertainty set_input_delay set_output_delay}} {
+    continue
+  }
+  set bare [regsub -all {\[[^\]]*\]} [regsub -all {\{[^\}]*\}} $line {}] { }]
+  set words [regexp -all -inline {\S+} $bare]
+  set flags [lsearch -all -inline -glob $words -*]
+  set values [lsearch -all -inline -regexp $words {^-?[0-9.]+(e[-+]?[0-9]+)?$}]
+  if {[llength $values] != 1 || ![string is double -strict [lindex $values 0]]} {
+    incr unparsed
+    continue
+  }
+  set value [expr {[lindex $values 0] * $time_scale}]
+
+  if {$command eq "set_clock_uncertainty"} {
+    foreach check {setup hold} {
+      if {"-$check" in $flags || ("-setup" ni $flags && "-hold" ni $flags)} {
+        set worst [dict get $uncertainty $check]
+        if {$worst eq {} || $value < $worst} {
+          dict set uncertainty $check $value
+        }
+      }
+    }
+    continue
+  }
+
+  if {![regexp {\[get_ports (?:\{([^\}]*)\}|([^\s\]\[]+))\]} $line -> braced_ports plain_ports]} {
+    incr unparsed
+    continue
+  }
+  if {![regexp {\-clock \[get_clocks (?:\{([^\}]*)\}|([^\s\]]+))\]} $line -> braced plain]
+      || "$braced$plain" ne $clock_name} {
+    continue
+  }
+  set kind [expr {$command eq "set_input_delay" ? "input" : "output"}]
+  set delays {}
+  foreach delay {max min} {
+    if {"-$delay" in $flags || ("-max" ni $flags && "-min" ni $flags)} {
+      foreach edge {rise fall} {
+        if {"-$edge" in $flags || ("-rise" ni $flags && "-fall" ni $flags)} {
+          lappend delays $delay$edge
+        }
+      }
+    }
+  }
+  foreach port [regexp -all -inline {\S+} "$braced_ports$plain_ports"] {
+    foreach delay $delays {
+      dict set port_delays "$kind $port" $delay 1
+    }
+  }
+}
+close $sdc
+
+puts $out "## constraints"
+puts $out "clocks [llength [all_clocks]]"
+if {$clock_name ne {}} {
+  puts $out [format "clock_period_ns %.6f" $clock_period]
+}
+foreach check {setup hold} {
+  set worst [dict get $uncertainty $check]
+  puts $out [format "clock_uncertainty_${check}_ns %.6f" [expr {$worst eq {} ? 0.0 : $worst}]]
+}
+foreach {kind ports} [list input [all_inputs] output [all_outputs]] {
+  set count 0
+  set lacking [dict create max 0 min 0]
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$kind eq "input" && $name in $clock_ports} {
+      continue
+    }
+    incr count
+    foreach delay {max min} {
+      foreach edge {rise fall} {
+        if {![dict exists $port_delays "$kind $name" $delay$edge]} {
+          dict incr lacking $delay
+          break
+        }
+      }
+    }
+  }
+  puts $out "${kind}_ports $count"
+  puts $out "${kind}s_without_max_delay [dict get $lacking max]"
+  puts $out "${kind}s_without_min_delay [dict get $lacking min]"
+}
+puts $out "constraint_lines_unparsed $unparsed"
+
 # RESET RELEASE
 # A unit's rst_ni is the top's synchronized reset, so its paths from that port end in recovery and
 # removal checks. The top's rst_ni enters the reset synchronizer, so the top's figures take every

@@ -7,6 +7,11 @@ import sys
 from pathlib import Path
 
 
+# The stated clock of every layout.
+CLOCK_PERIOD_NS = 12.5
+CLOCK_UNCERTAINTY_NS = 0.25
+
+
 class ReportError(Exception):
     pass
 
@@ -98,6 +103,42 @@ def unit_row(work, unit, corners, design=None):
             total = need(found, section, f"{check}_tns_ns", figures_path)
             row[f"{check} {corner}"] = f"{worst:+.3f}/{total:.3f}"
             met = met and worst >= 0 and total >= 0
+    # The clock and the port delays that the final report timed, against the stated ones. A layout
+    # timed against other constraints fails however its slack reads.
+    section = "constraints"
+    if need(found, section, "constraint_lines_unparsed", figures_path) != 0:
+        raise ReportError(f"{figures_path}: the final report's constraints hold delay or uncertainty lines "
+                          "that the hook could not read (6_constraints.sdc)")
+    clocks = int(need(found, section, "clocks", figures_path))
+    if "clock_period_ns" not in found[section]:
+        raise ReportError(f"{figures_path}: the final report timed no clock on clk_i")
+    period = need(found, section, "clock_period_ns", figures_path)
+    uncertainty = {check: need(found, section, f"clock_uncertainty_{check}_ns", figures_path)
+                   for check in ("setup", "hold")}
+    faults = []
+    if clocks != 1:
+        faults.append(f"{clocks} clocks instead of one")
+    if abs(period - CLOCK_PERIOD_NS) > 1e-6:
+        faults.append(f"clock period {period:.3f} ns instead of {CLOCK_PERIOD_NS} ns")
+    for check, value in uncertainty.items():
+        if value < CLOCK_UNCERTAINTY_NS - 1e-6:
+            faults.append(f"{check} uncertainty {value:.3f} ns below {CLOCK_UNCERTAINTY_NS} ns")
+    lacking = {}
+    for kind in ("input", "output"):
+        ports = int(need(found, section, f"{kind}_ports", figures_path))
+        if ports < 1:
+            raise ReportError(f"{figures_path}: no {kind} port was checked for its delays")
+        for delay in ("max", "min"):
+            count = int(need(found, section, f"{kind}s_without_{delay}_delay", figures_path))
+            lacking[kind, delay] = count
+            if count:
+                faults.append(f"{count} of {ports} {kind} ports lack a {delay}imum delay")
+    row["clock ns"] = f"{period:.3f}/{uncertainty['setup']:.3f}/{uncertainty['hold']:.3f}"
+    row["port delays"] = "all" if not any(lacking.values()) else (
+        f"in {lacking['input', 'max']}/{lacking['input', 'min']}, "
+        f"out {lacking['output', 'max']}/{lacking['output', 'min']}")
+    row["constraints"] = faults
+    met = met and not faults
     # The release of the reset: a recovery and a removal check at every reset pin that the reset
     # drives, at every corner, with the checks turned on.
     if need(found, "reset", "recovery_removal_enabled", figures_path) != 1:
@@ -167,16 +208,19 @@ def unit_row(work, unit, corners, design=None):
 
 def units_table(work, units, corners, design=None):
     columns = ["unit"] + [f"{k} {c}" for k in ("setup", "hold", "recovery", "removal") for c in corners]
-    columns += ["reset pins", "reset checks", "supply", "DRC", "antenna", "unrouted", "TM1 blocks", "TM1 over", "die mm2", "util %", "macros", "power mW", "run s", "peak MiB",
+    columns += ["clock ns", "port delays", "reset pins", "reset checks", "supply", "DRC", "antenna", "unrouted", "TM1 blocks", "TM1 over", "die mm2", "util %", "macros", "power mW", "run s", "peak MiB",
                 "equivalence", "RTL", "met"]
     rows = []
     failed = []
+    eased = []
     for unit in units:
         try:
             row, met = unit_row(work, unit, corners, design)
             row["met"] = "yes" if met else "no"
             if not met:
                 failed.append(unit)
+            if row["constraints"]:
+                eased.append(f"{unit} was not timed at the stated constraints: {', '.join(row['constraints'])}")
         except ReportError as error:
             row = {"unit": unit, "met": f"no figures: {error}"}
             failed.append(unit)
@@ -190,12 +234,17 @@ def units_table(work, units, corners, design=None):
         else:
             print("  ".join(row.get(c, "-").ljust(widths[c]) for c in columns))
     print("setup and hold: worst slack/total negative slack in ns, after the detailed route; "
+          f"clock ns: period/setup uncertainty/hold uncertainty as timed, against {CLOCK_PERIOD_NS} "
+          f"and at least {CLOCK_UNCERTAINTY_NS}; port delays: ports other than the clock without a "
+          "maximum/minimum delay where any lacks one; "
           "recovery and removal: worst slack in ns of the reset's release; "
           "reset pins: set and reset pins that the reset drives, and checks: recovery or removal "
           "checks/pins where a pin has none; "
           "supply: VDD and VSS each joined, and every power and ground pin on its net; "
           "TM1: blocks that route on TopMetal1, and shapes of the design around them on TopMetal1 "
           "over them; power: vectorless, slow corner")
+    for line in eased:
+        print(f"report: {line}", file=sys.stderr)
     if failed:
         print(f"report: not met or not measured: {' '.join(failed)}", file=sys.stderr)
         return 1
