@@ -181,12 +181,13 @@ pnr-unit:
 	    > $(PNR_UNIT_EQ)/lmk_$(UNIT).f && \
 	  sed -e '$(if $(filter $(UNIT),$(EVENT_UNITS)),,/event_i/d)' syn/lmk_unit.sdc > $(PNR_UNIT_EQ)/lmk_$(UNIT).sdc && \
 	  $(abspath $(EQUIV_SCRIPT)) --prepare $(PNR_UNIT_EQ) lmk_$(UNIT)
-	$(PNR_LIMITS) $(PNR_UNIT_WORK)/lmk_$(UNIT).log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) \
+	# The flow's own make runs one step at a time, so it must not join the job slots of make pnr.
+	MAKEFLAGS= $(PNR_LIMITS) $(PNR_UNIT_WORK)/lmk_$(UNIT).log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) \
 	  WORK_HOME=$(PNR_UNIT_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/unit/config.mk) \
 	  LMK_UNIT=$(UNIT) LMK_UNIT_NETLIST=$(PNR_UNIT_EQ)/lmk_$(UNIT)/in/lmk_$(UNIT).v finish generate_abstract
 	# The top's block support also needs a typical model, written with the slow corner beside it
 	# because the unit's constraints name the slow library.
-	$(PNR_RUN) WORK_HOME=$(PNR_UNIT_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/unit/config.mk) \
+	MAKEFLAGS= $(PNR_RUN) WORK_HOME=$(PNR_UNIT_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/unit/config.mk) \
 	  LMK_UNIT=$(UNIT) LMK_UNIT_NETLIST=$(PNR_UNIT_EQ)/lmk_$(UNIT)/in/lmk_$(UNIT).v CORNERS='slow typ' do-generate_abstract \
 	  > $(PNR_UNIT_WORK)/lmk_$(UNIT)_typ.log 2>&1
 	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
