@@ -44,6 +44,8 @@ module lmk_bsync
   token_t t5_q;
   // verilator lint_on UNUSEDSIGNAL
   token_t issue;
+  logic [SLOT_W-1:0] read_slot;  // RAM read address of the issue
+  logic [2:0] read_word;
   logic init_done;
   logic [ADDR_W-1:0] init_addr;
   logic [PIPE_STEPS-1:0] flight_valid;
@@ -64,6 +66,8 @@ module lmk_bsync
       .flight_valid_i (flight_valid),
       .flight_slot_i  (flight_slot),
       .issue_o        (issue),
+      .read_slot_o    (read_slot),
+      .read_word_o    (read_word),
       .init_done_o    (init_done),
       .init_addr_o    (init_addr)
   );
@@ -117,11 +121,11 @@ module lmk_bsync
       .waddr_i(state_waddr),
       .wdata_i(state_wdata),
       .re_i   (issue.valid),
-      .raddr_i(issue.entry.slot[ADDR_W-1:0]),
+      .raddr_i(read_slot[ADDR_W-1:0]),
       .rdata_o(state_rdata)
   );
 
-  assign hist_raddr = hist_addr(issue.entry.slot, issue.entry.hist_word);
+  assign hist_raddr = hist_addr(read_slot, read_word);
 
   lmk_ram_tp #(
       .DEPTH(HIST_DEPTH),
@@ -146,7 +150,7 @@ module lmk_bsync
         .waddr_i(t5_q.entry.slot[ADDR_W-1:0]),
         .wdata_i(batch_wdata),
         .re_i   (issue.valid),
-        .raddr_i(issue.entry.slot[ADDR_W-1:0]),
+        .raddr_i(read_slot[ADDR_W-1:0]),
         .rdata_o(batch_rdata[w])
     );
   end

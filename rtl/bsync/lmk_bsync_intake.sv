@@ -20,6 +20,8 @@ module lmk_bsync_intake
     input  logic      [PIPE_STEPS-1:0]             flight_valid_i,   // tokens in steps 1 to 5
     input  logic      [PIPE_STEPS-1:0][SLOT_W-1:0] flight_slot_i,
     output token_t                                 issue_o,
+    output logic      [    SLOT_W-1:0]             read_slot_o,      // RAM reads of the issue
+    output logic      [           2:0]             read_word_o,
     output logic                                   init_done_o,
     output logic      [    ADDR_W-1:0]             init_addr_o
 );
@@ -179,10 +181,26 @@ module lmk_bsync_intake
     end
   end
 
+  // READ ADDRESS
+  // The RAM addresses are taken from the queue head whenever the queue holds an entry, and from
+  // the register request otherwise, without waiting for the hazard. A request is only accepted on
+  // an empty queue (a_read_alone), and every RAM ignores its address while issue_o.valid is low.
+  always_comb begin
+    if (queue_valid) begin
+      read_slot_o = head.slot;
+      read_word_o = head.hist_word;
+    end else begin
+      read_slot_o = (reg_req_i.slot < SLOT_W'(NUM_SLOT)) ? reg_req_i.slot : '0;
+      read_word_o = '0;
+    end
+  end
+
   // ASSERTIONS
   `LMK_ASSERT(a_queue_room, !(cap_valid_q && queue_full), clk_i, rst_ni)
   `LMK_ASSERT(a_no_dump_in_init, !(pop && !init_done_q), clk_i, rst_ni)
   `LMK_ASSERT(a_read_alone, !(reg_accept && (pop || queue_valid || cap_valid_q)), clk_i, rst_ni)
   `LMK_ASSERT(a_read_after_slot, !(reg_accept && reg_slot_busy), clk_i, rst_ni)
+  `LMK_ASSERT(a_read_address, !issue_o.valid || (read_slot_o == issue_o.entry.slot &&
+              read_word_o == issue_o.entry.hist_word), clk_i, rst_ni)
 
 endmodule
