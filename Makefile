@@ -52,11 +52,13 @@ synth-top:
 	    $(SYNTH_DIR)/lmk_$$unit/lmk_$$unit.v > $(SYNTH_TOP)/units/lmk_$$unit.v || exit 1; \
 	done; \
 	syn/top_list.sh $(TOP_F) $(SYNTH_TOP)/units $(SYNTH_UNITS) > $(SYNTH_TOP)/lmk_top.f || exit 1; \
+	rm -f $(SYNTH_TOP)/passed.txt; \
 	git describe --always --dirty --abbrev=7 > $(SYNTH_TOP)/commit.txt; \
 	tar -cf $(SYNTH_TOP)/rtl.tar rtl syn/lmk_top.sdc; \
 	SYNTH_KEEP='$(addprefix lmk_,$(SYNTH_UNITS))' SYNTH_RUN='$(SYNTH_RUN)' \
 	  $(SYNTH_SCRIPT) lmk_top $(SYNTH_TOP)/lmk_top.f syn/lmk_top.sdc $(SYNTH_TOP); status=$$?; \
 	test -z "$$failed" || { echo "synth-top: units that missed alone:$$failed"; exit 1; }; \
+	test $$status -eq 0 && cp $(SYNTH_TOP)/commit.txt $(SYNTH_TOP)/passed.txt; \
 	exit $$status
 
 synth-%:
@@ -173,14 +175,17 @@ PNR_UNIT_OUT   = $(PNR_UNIT_WORK)/$(1)/ihp-sg13g2/lmk_$(2)/base
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT, one of $(PNR_UNITS)"; exit 1; }
 	@mkdir -p $(PNR_UNIT_EQ)
+	# Nothing of an earlier run of the unit may stand in for this one.
+	rm -rf $(foreach d,results reports logs objects,$(call PNR_UNIT_OUT,$(d),$(UNIT))) $(PNR_UNIT_EQ)/lmk_$(UNIT) \
+	  $(addprefix $(PNR_UNIT_WORK)/lmk_$(UNIT),.log .usage .eq .rtl _typ.log)
 	rm -rf $(PNR_UNIT_WORK)/rtl_$(UNIT) && mkdir -p $(PNR_UNIT_WORK)/rtl_$(UNIT)
 	git archive $(PNR_COMMIT) rtl syn/lmk_unit.sdc | tar -x -C $(PNR_UNIT_WORK)/rtl_$(UNIT)
-	git log -1 --format='%h %cI' $(PNR_COMMIT) -- rtl/$(UNIT) rtl/pkg rtl/common rtl/include rtl/lmk_pkg.f > $(PNR_UNIT_WORK)/lmk_$(UNIT).rtl
 	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
 	  { echo '-f $(PKG_F)'; ls rtl/$(UNIT)/*_pkg.sv 2>/dev/null; ls rtl/$(UNIT)/*.sv | grep -v '_pkg\.sv$$'; } \
 	    > $(PNR_UNIT_EQ)/lmk_$(UNIT).f && \
 	  sed -e '$(if $(filter $(UNIT),$(EVENT_UNITS)),,/event_i/d)' syn/lmk_unit.sdc > $(PNR_UNIT_EQ)/lmk_$(UNIT).sdc && \
 	  $(abspath $(EQUIV_SCRIPT)) --prepare $(PNR_UNIT_EQ) lmk_$(UNIT)
+	git log -1 --format='%h %cI' $(PNR_COMMIT) -- rtl/$(UNIT) rtl/pkg rtl/common rtl/include rtl/lmk_pkg.f > $(PNR_UNIT_WORK)/lmk_$(UNIT).rtl
 	# The flow's own make runs one step at a time, so it must not join the job slots of make pnr.
 	MAKEFLAGS= $(PNR_LIMITS) $(PNR_UNIT_WORK)/lmk_$(UNIT).log $(PNR_MEMORY_GIB) $(PNR_MINUTES) $(PNR_RUN) \
 	  WORK_HOME=$(PNR_UNIT_WORK) NUM_CORES=$(PNR_CORES) DESIGN_CONFIG=$(abspath syn/pnr/unit/config.mk) \
@@ -192,7 +197,7 @@ pnr-unit:
 	  > $(PNR_UNIT_WORK)/lmk_$(UNIT)_typ.log 2>&1
 	cd $(PNR_UNIT_WORK)/rtl_$(UNIT) && \
 	  $(abspath $(EQUIV_SCRIPT)) --routed $(PNR_UNIT_WORK)/results/ihp-sg13g2/{unit}/base/6_final.v $(PNR_UNIT_EQ) lmk_$(UNIT) \
-	  | tee $(PNR_UNIT_WORK)/lmk_$(UNIT).eq
+	  > $(PNR_UNIT_WORK)/lmk_$(UNIT).eq; status=$$?; cat $(PNR_UNIT_WORK)/lmk_$(UNIT).eq; exit $$status
 	$(MAKE) --no-print-directory pnr-unit-report PNR_UNITS=$(UNIT)
 
 # Every unit is tried, and the target fails if any of them did.
@@ -220,7 +225,13 @@ PNR_JOBS ?= 2
 .PHONY: pnr
 
 pnr:
-	@test -r $(SYNTH_TOP)/lmk_top.v || { echo "pnr: no netlist in $(SYNTH_TOP), run make synth first"; exit 1; }
+	@missing='$(filter-out $(PNR_UNITS),$(SYNTH_UNITS))'; \
+	test -z "$$missing" || { echo "pnr: PNR_UNITS leaves out$$missing"; exit 1; }
+	@test "$(PNR_COMMIT)" != HEAD || git diff --quiet HEAD -- rtl syn tools dv/gate Makefile \
+	  || { echo "pnr: the RTL, the layout settings or the scripts differ from HEAD; commit them first"; exit 1; }
+	@test -r $(SYNTH_TOP)/passed.txt || { echo "pnr: no passing make synth in $(SYNTH_TOP), run make synth first"; exit 1; }
+	@test "$$(cat $(SYNTH_TOP)/passed.txt)" = "$$(git describe --always --abbrev=7 $(PNR_COMMIT))" \
+	  || { echo "pnr: make synth ran on $$(cat $(SYNTH_TOP)/passed.txt), not on $(PNR_COMMIT)"; exit 1; }
 	@failed=; \
 	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || failed="$$failed layout"; \
 	$(MAKE) --no-print-directory gatelevel-synth || failed="$$failed gatelevel-synth"; \

@@ -3,7 +3,7 @@
 export PLATFORM = ihp-sg13g2
 
 LMK_PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-LMK_SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+LMK_SRAM_DIR := $(or $(PDK_ROOT),/opt/pdk)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 # MACROS
 # The SRAM macros are those that the netlist instantiates, found once for all stages.
