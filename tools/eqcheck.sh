@@ -101,10 +101,10 @@ check_unit() {
 # The router's antenna diodes drive nothing, so they are dropped where there are any.
 check_routed() {
   local top=$1 work=$out_root/$1 netlist=${routed//\{unit\}/$1} status
+  rm -rf "$work/routed" "$work"/*_routed*
   for f in "$netlist" "$work/in/ref.v" "$work/in/ref.v.boxes" "$work/in/stages"; do
     [ -r "$f" ] || { echo "cannot read $f (run --prepare first)"; return 1; }
   done
-  rm -rf "$work/routed" "$work"/*_routed*
   mkdir -p "$work/routed"
   cp "$netlist" "$work/routed/$top.v" || return 1
   write_job "$top" "routed/$top.v" check_routed >"$work/job_routed.yaml"
