@@ -2,6 +2,7 @@
 """Prints the figures of a finished layout from the flow's reports."""
 
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -30,13 +31,21 @@ def sections(text, path):
             continue
         if line.startswith("## "):
             name = line[3:].strip()
+            if name in found:
+                raise ReportError(f"{path}:{number}: section '{name}' appears twice")
             found[name] = {}
             continue
         match = re.fullmatch(r"(\w+)((?: +-?[0-9.]+(?:e[-+]?[0-9]+)?)+)", line.strip())
         if name is None or not match:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-        values = [float(v) for v in match.group(2).split()]
-        found[name][match.group(1)] = values if len(values) > 1 else values[0]
+        key = match.group(1)
+        if key in found[name]:
+            raise ReportError(f"{path}:{number}: '{key}' appears twice in section '{name}'")
+        try:
+            values = [float(v) for v in match.group(2).split()]
+        except ValueError:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'") from None
+        found[name][key] = values if len(values) > 1 else values[0]
     return found
 
 
@@ -46,6 +55,24 @@ def need(found, section, key, path):
     if key not in found[section]:
         raise ReportError(f"{path}: '{key}' is missing from section '{section}'")
     return found[section][key]
+
+
+def need_slack(found, section, key, path):
+    # A corner with no timed path reads as a huge slack (1e+30), so a slack of a clock period or
+    # more is refused rather than taken as met.
+    value = need(found, section, key, path)
+    if not isinstance(value, float):
+        raise ReportError(f"{path}: '{key}' of section '{section}' is not one number")
+    if not math.isfinite(value) or value >= CLOCK_PERIOD_NS:
+        raise ReportError(f"{path}: '{key}' of section '{section}' reads {value}, "
+                          f"not a finite slack below {CLOCK_PERIOD_NS} ns")
+    return value
+
+
+def non_negative(slack):
+    # The figures have four decimals, so a slack just below zero reads -0.0000. Test the sign,
+    # which a plain comparison with zero misses.
+    return math.copysign(1.0, slack) > 0
 
 
 def route_drc_count(path):
@@ -99,10 +126,10 @@ def unit_row(work, unit, corners, design=None):
     for corner in corners:
         section = f"timing {corner}"
         for check in ("setup", "hold"):
-            worst = need(found, section, f"{check}_ws_ns", figures_path)
-            total = need(found, section, f"{check}_tns_ns", figures_path)
+            worst = need_slack(found, section, f"{check}_ws_ns", figures_path)
+            total = need_slack(found, section, f"{check}_tns_ns", figures_path)
             row[f"{check} {corner}"] = f"{worst:+.3f}/{total:.3f}"
-            met = met and worst >= 0 and total >= 0
+            met = met and non_negative(worst) and non_negative(total)
     # The clock and the port delays that the final report timed, against the stated ones. A layout
     # timed against other constraints fails however its slack reads.
     section = "constraints"
@@ -155,9 +182,9 @@ def unit_row(work, unit, corners, design=None):
                 raise ReportError(f"{figures_path}: no {check} check at the {corner} corner")
             if paths != pins:
                 unchecked.append(f"{check} {corner} {paths}/{pins}")
-            worst = need(found, section, f"{check}_ws_ns", figures_path)
+            worst = need_slack(found, section, f"{check}_ws_ns", figures_path)
             row[f"{check} {corner}"] = f"{worst:+.3f}"
-            met = met and worst >= 0
+            met = met and non_negative(worst)
     row["reset pins"] = str(int(need(found, "reset", "removal_pins", figures_path)))
     row["reset checks"] = "all" if not unchecked else " ".join(unchecked)
     met = met and not unchecked
@@ -259,6 +286,8 @@ def main():
     parser.add_argument("--units", action="store_true", help="one row for each unit of the unit layout")
     args = parser.parse_args()
     if args.units:
+        if not args.logs:
+            parser.error("give at least one unit with --units")
         return units_table(args.work, args.logs, args.corners.split())
     # The top: one row with the same checks as a unit, from its work folder.
     if args.logs:
