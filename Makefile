@@ -226,7 +226,7 @@ PNR_JOBS ?= 2
 
 pnr:
 	@missing='$(filter-out $(PNR_UNITS),$(SYNTH_UNITS))'; \
-	test -z "$$missing" || { echo "pnr: PNR_UNITS leaves out$$missing"; exit 1; }
+	test -z "$$missing" || { echo "pnr: PNR_UNITS leaves out $$missing"; exit 1; }
 	@test "$(PNR_COMMIT)" != HEAD || git diff --quiet HEAD -- rtl syn tools dv/gate Makefile \
 	  || { echo "pnr: the RTL, the layout settings or the scripts differ from HEAD; commit them first"; exit 1; }
 	@test -r $(SYNTH_TOP)/passed.txt || { echo "pnr: no passing make synth in $(SYNTH_TOP), run make synth first"; exit 1; }
