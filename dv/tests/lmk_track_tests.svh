@@ -523,6 +523,21 @@ class lmk_track_bench;
 
 endclass
 
+// Bit-sync words of a slot after one more of its dumps, as the model has them
+typedef struct {
+  longint unsigned done;           // end of the phase that processed the dump's block
+  bit [31:0]       word[4];
+} lmk_bsync_snap_t;
+
+typedef struct {
+  int unsigned     slot;
+  int unsigned     word;
+  longint unsigned ar_cycle;
+  longint unsigned r_cycle;
+  bit [31:0]       value;
+  bit [1:0]        resp;
+} lmk_bsync_read_t;
+
 class lmk_track_tests;
 
   static task run(input string name, input lmk_env env, output bit found);
@@ -542,6 +557,7 @@ class lmk_track_tests;
       "track_dr1_offsets":  track_dr1_offsets(env, name);
       "track_dr5_overrun":  track_dr5_overrun(env, name);
       "track_pending_read": track_pending_read(env, name);
+      "track_bsync_reads":  track_bsync_reads(env, name);
       default: found = 1'b0;
     endcase
   endtask
@@ -1613,5 +1629,291 @@ class lmk_track_tests;
     if (raised != 1) bench.fail($sformatf("%0d dumps carry epoch %0d, expected 1", raised, epoch_end));
     if (dumps.size() < 2) bench.fail($sformatf("%0d dumps, expected at least 2", dumps.size()));
   endtask
+
+  // BIT-SYNC READS BESIDE DUMPS IN FLIGHT
+  // Every slot searches noise for a bit edge under limits that are never met, so its best and
+  // second counts move on about every other dump. The twelve slots of a phase share one epoch
+  // timing and bring their dumps as one burst, and each slot of a phase runs its own generation,
+  // so no two of them read alike in word 0. The host reads bit-sync words back to back around the
+  // bursts, mostly of slots that dump in them, and now and then reads past slot 47 or writes a
+  // word. A read returns the state after every dump transferred before its request is accepted.
+  // The test places a transfer only within its phase, so a read of a slot that dumps in that
+  // window may return the state before or after that dump, and nothing else.
+  static task track_bsync_reads(lmk_env env, string name);
+    localparam int unsigned RUN_MS = 12;
+    localparam longint unsigned EARLY = 20;  // a dump is transferred no earlier than this before its phase ends
+    localparam longint unsigned LATE = 48;   // and no later than this after
+    localparam longint unsigned ACCEPT = 3;  // from the AR handshake to the earliest acceptance by the unit
+    lmk_track_bench bench = new(env, name);
+    lmk_model_rec observed[$];
+    lmk_bsync_snap_t snaps[NUM_SLOT][$];
+    bit [31:0] first_word[NUM_SLOT][4];
+    lmk_bsync_read_t reads[$];
+    int unsigned extra[NUM_SLOT];
+    int unsigned lead_in[NUM_PHASE] = '{1000, 2000, 4000, 14000};  // samples to the first epoch, by phase
+    int unsigned proven[NUM_SLOT];
+    longint unsigned quiet;
+    longint far_glo;
+    longint far_gps;
+    longint glo_start;
+    longint gps_start;
+    longint unsigned end_sample;
+    int unsigned jumps = 0;
+    int unsigned beyond_reads = 0;
+    int unsigned refused_writes = 0;
+    int unsigned exact = 0;
+    int unsigned window = 0;
+    int unsigned differ = 0;
+    int unsigned delayed = 0;
+    int unsigned delayed_window = 0;
+    int unsigned moving = 0;
+    bit stop = 0;
+    bit [31:0] value;
+    bit [1:0] resp;
+
+    env.max_cycles = 1_500_000;
+    bench.setup();
+    env.host.write_bsync(1'b0, 20, 16'hFFFF, 16'hFFFF, 16'hFFFF, 16'hFFFF, 5'd0);
+    bench.model.bsync.cfg.auto_align = 0;
+    bench.model.bsync.cfg.int_len = 20;
+    bench.model.bsync.cfg.profile = 0;
+    bench.model.bsync.cfg.gps_threshold = 65535;
+    bench.model.bsync.cfg.gps_margin = 65535;
+    bench.model.bsync.cfg.glo_threshold = 65535;
+    bench.model.bsync.cfg.glo_margin = 65535;
+    bench.model.bsync.cfg.mark_errors = 0;
+
+    fork
+      // MODEL STATE AFTER EACH DUMP
+      // The model takes a phase's dumps at the phase's load, before they reach the dump bus.
+      begin
+        int unsigned seen[NUM_SLOT];
+        foreach (seen[s]) begin
+          seen[s] = bench.model.expect_slot[s].size();
+          for (int w = 0; w < 4; w++) first_word[s][w] = bench.model.bsync.word(s, w);
+        end
+        while (!stop) begin
+          env.wait_cycles(1);
+          foreach (seen[s]) begin
+            int unsigned count = bench.model.expect_slot[s].size();
+            if (count == seen[s]) continue;
+            if (count != seen[s] + 1) jumps++;
+            for (int k = seen[s]; k < count; k++) begin
+              lmk_bsync_snap_t snap;
+              snap.done = bench.model.expect_slot[s][k].cycle;
+              for (int w = 0; w < 4; w++) snap.word[w] = bench.model.bsync.word(s, w);
+              snaps[s].push_back(snap);
+            end
+            seen[s] = count;
+          end
+        end
+      end
+
+      begin
+        // QUIET LATENCY
+        // Nothing is armed, so every read is accepted at the earliest
+        for (int k = 0; k < 16; k++) begin
+          int unsigned s = $urandom_range(NUM_SLOT - 1);
+          int unsigned w = $urandom_range(3);
+          longint unsigned latency;
+          env.axil.read(env.host.slot_addr(s, 32'h70 + 4 * w), value, resp);
+          latency = env.axil.last_r_cycle - env.axil.last_ar_cycle;
+          if (resp != RESP_OKAY || value != bench.model.bsync.word(s, w))
+            bench.fail($sformatf("idle slot %0d bit-sync word %0d reads %h resp %0d, model %h", s, w, value, resp,
+                                 bench.model.bsync.word(s, w)));
+          if (k == 0) quiet = latency;
+          else if (latency != quiet)
+            bench.fail($sformatf("bit-sync read of an idle unit answered after %0d cycles, before after %0d",
+                                 latency, quiet));
+        end
+
+        // GENERATIONS
+        // Slot s is armed 1 + extra[s] times, all but the last time for a far block and disabled
+        // again before it starts.
+        far_glo = bench.block_ahead(BAND_GLO, 3000);
+        far_gps = bench.block_ahead(BAND_GPS, 1500);
+        foreach (extra[s]) extra[s] = (s % NUM_ENGINE + 3 * (s / NUM_ENGINE)) % 15;
+        for (int pass = 0; pass < 15; pass++) begin
+          bit any = 0;
+          for (int s = 0; s < NUM_SLOT; s++) begin
+            if (extra[s] <= pass) continue;
+            any = 1;
+            if (pass == 0) begin
+              bench.arm_slot(s, noise_arm(s, ((s / NUM_ENGINE) % 2 == 1) ? far_glo : far_gps, 100));
+            end else begin
+              bit predicted;
+              env.host.arm(s, resp);
+              predicted = bench.model.arm(s, env.axil.last_b_cycle);
+              if (!predicted || resp != RESP_OKAY)
+                bench.fail($sformatf("slot %0d arm %0d answered %0d, model %0d", s, pass + 1, resp, predicted));
+              if (predicted && resp != RESP_OKAY) bench.model.cancel_arm(s);
+            end
+            env.host.disable_slot(s, resp);
+            bench.model.disable_slot(s, env.axil.last_b_cycle);
+            if (resp != RESP_OKAY) bench.fail($sformatf("slot %0d disable answered %0d", s, resp));
+          end
+          if (any) env.wait_cycles(2 * ROUND_CYCLES + 64);
+        end
+
+        // RUN
+        // GPS block k and GLONASS block 2k start on the same input sample
+        glo_start = bench.block_ahead(BAND_GLO, 240);
+        if (glo_start % 2 != 0) glo_start++;
+        gps_start = glo_start / 2;
+        if (gps_start < bench.block_ahead(BAND_GPS, 60)) bench.fail("set-up: the GPS start block is too close");
+        for (int s = 0; s < NUM_SLOT; s++)
+          bench.arm_slot(s, noise_arm(s, ((s / NUM_ENGINE) % 2 == 1) ? glo_start : gps_start,
+                                      lead_in[s / NUM_ENGINE]));
+        if (env.fe.strobes >= glo_start * 128) bench.fail("set-up: the arms ended after the start block");
+
+        // READS
+        end_sample = glo_start * 128 + (RUN_MS + 1) * 40_000;
+        while (env.fe.strobes < end_sample) begin
+          longint unsigned now = env.cycle();
+          int due[$];
+          int unsigned s;
+          int unsigned w;
+          int pick;
+          foreach (snaps[k]) if (snaps[k].size() > 0 && snaps[k][$].done + LATE >= now) due.push_back(k);
+          pick = $urandom_range(99);
+          if (due.size() == 0) begin
+            // Poll in short steps, so that no burst passes between two idle reads
+            env.wait_cycles(8);
+            if ($urandom_range(99) != 0) continue;
+            s = $urandom_range(NUM_SLOT - 1);
+          end else begin
+            longint unsigned burst = snaps[due[0]][$].done;
+            foreach (due[k]) if (snaps[due[k]][$].done < burst) burst = snaps[due[k]][$].done;
+            // The model shows a phase's dumps about 116 cycles before the phase ends. Wait until
+            // shortly before they can reach the unit, then read back to back through the burst.
+            if (now + EARLY + 24 < burst) begin
+              env.wait_cycles(int'(burst - EARLY - 24 - now) + $urandom_range(0, 24));
+              continue;
+            end
+            s = (pick < 70) ? due[$urandom_range(due.size() - 1)] : $urandom_range(NUM_SLOT - 1);
+            env.wait_cycles($urandom_range(0, 2));
+          end
+          w = ($urandom_range(9) < 4) ? 0 : ($urandom_range(9) < 8) ? 1 : $urandom_range(2, 3);
+          if (pick >= 92) begin
+            env.axil.write(env.host.slot_addr(s, 32'h70 + 4 * w), $urandom, resp);
+            refused_writes++;
+            if (resp != RESP_SLVERR)
+              bench.fail($sformatf("write of slot %0d bit-sync word %0d answered %0d", s, w, resp));
+          end else if (pick >= 84) begin
+            int unsigned beyond = NUM_SLOT + $urandom_range(15);
+            bit [15:0] addr = 16'(32'(R_SLOT_BASE) + 32'(R_SLOT_STRIDE) * beyond + 32'h70 + 4 * w);
+            env.axil.read(addr, value, resp);
+            beyond_reads++;
+            if (resp != RESP_SLVERR)
+              bench.fail($sformatf("read of slot %0d bit-sync word %0d at %h answered %0d", beyond, w, addr, resp));
+          end else begin
+            lmk_bsync_read_t entry;
+            env.axil.read(env.host.slot_addr(s, 32'h70 + 4 * w), value, resp);
+            entry.slot = s;
+            entry.word = w;
+            entry.ar_cycle = env.axil.last_ar_cycle;
+            entry.r_cycle = env.axil.last_r_cycle;
+            entry.value = value;
+            entry.resp = resp;
+            reads.push_back(entry);
+          end
+        end
+        stop = 1;
+      end
+    join
+
+    bench.finish(observed);
+    if (jumps > 0) bench.fail($sformatf("the model took two dumps of one slot between two cycles %0d times", jumps));
+    for (int s = 0; s < NUM_SLOT; s++)
+      if (bench.count_dumps(observed, s) < RUN_MS) bench.fail($sformatf("slot %0d wrote %0d dumps", s,
+                                                                       bench.count_dumps(observed, s)));
+
+    // READS AGAINST THE MODEL
+    // A later read of a slot must not return a state older than one an earlier read has shown.
+    foreach (reads[i]) begin
+      lmk_bsync_read_t entry = reads[i];
+      longint unsigned latency = entry.r_cycle - entry.ar_cycle;
+      longint unsigned accepted = entry.ar_cycle + ACCEPT + latency - quiet;
+      int unsigned low = 0;
+      int unsigned high = 0;
+      int unsigned earliest = 0;
+      int unsigned latest = 0;
+      bit matched = 0;
+      bit changes = 0;
+      bit [31:0] before_value;
+      string candidates = "";
+      if (latency < quiet)
+        bench.fail($sformatf("slot %0d bit-sync word %0d answered %0d cycles after AR, faster than an idle unit",
+                             entry.slot, entry.word, latency));
+      for (int k = 0; k < snaps[entry.slot].size(); k++) begin
+        if (snaps[entry.slot][k].done + LATE < accepted) low++;
+        if (snaps[entry.slot][k].done < accepted + EARLY) high++;
+      end
+      for (int unsigned n = low; n <= high; n++) begin
+        bit [31:0] expected = (n == 0) ? first_word[entry.slot][entry.word] : snaps[entry.slot][n-1].word[entry.word];
+        if (n > low && expected != before_value) changes = 1;
+        before_value = expected;
+        candidates = {candidates, $sformatf(" %h (after dump %0d)", expected, n)};
+        if (entry.value == expected) begin
+          if (!matched) earliest = n;
+          latest = n;
+          matched = 1;
+        end
+      end
+      if (low == high) exact++;
+      else window++;
+      if (changes) differ++;
+      if (latency > quiet) delayed++;
+      if (latency > quiet && low != high) delayed_window++;
+      if (entry.word == 1 && entry.value != 0) moving++;
+      if (entry.resp != RESP_OKAY)
+        bench.fail($sformatf("slot %0d bit-sync word %0d read at cycle %0d answered %0d", entry.slot, entry.word,
+                             entry.ar_cycle, entry.resp));
+      else if (!matched)
+        bench.fail($sformatf("slot %0d bit-sync word %0d accepted in cycle %0d (AR %0d, %0d cycles) reads %h, model%s",
+                             entry.slot, entry.word, accepted, entry.ar_cycle, latency, entry.value, candidates));
+      else if (latest < proven[entry.slot])
+        bench.fail($sformatf("slot %0d bit-sync word %0d accepted in cycle %0d reads %h, the state before dump %0d, which an earlier read showed",
+                             entry.slot, entry.word, accepted, entry.value, proven[entry.slot]));
+      else if (earliest > proven[entry.slot]) proven[entry.slot] = earliest;
+    end
+    $display("%s: %0d reads, %0d exact, %0d beside a dump of their slot (%0d of them where the dump changes the word), %0d held by the unit (%0d beside a dump of their slot), %0d best counts above 0",
+             name, reads.size(), exact, window, differ, delayed, delayed_window, moving);
+    $display("%s: %0d reads past slot 47 and %0d writes refused, quiet latency %0d cycles", name, beyond_reads,
+             refused_writes, quiet);
+
+    // COVERAGE OF THE RUN
+    if (reads.size() < 300 || window < 60 || differ < 15 || delayed < 40 || delayed_window < 15 || moving < 50 ||
+        beyond_reads < 10 || refused_writes < 10)
+      bench.fail("the run did not reach the reads it is meant to make");
+  endtask
+
+  // A slot on noise alone. Slots of phases 0 and 2 are GPS, of phases 1 and 3 GLONASS, and the
+  // first epoch of every slot of a phase falls on the same sample.
+  static function lmk_track_arm_t noise_arm(int unsigned slot, longint start_block, int unsigned lead);
+    lmk_track_arm_t arm;
+    bit glonass = (slot / NUM_ENGINE) % 2 == 1;
+    int unsigned d = glonass ? 2 : 4;
+    real chip_rate = glonass ? 0.511e6 : 1.023e6;
+    arm.band = glonass ? BAND_GLO : BAND_GPS;
+    arm.prn = glonass ? 0 : 1 + slot % 32;
+    arm.fdma = glonass ? int'(slot % 14) - 7 : 0;
+    arm.antenna = slot % 4;
+    arm.start_block = start_block;
+    arm.carr = {32'(slot), 32'h0};
+    arm.carr_rate = 32'(longint'($floor((350.0 * slot - 8000.0) * d / 40.0e6 * 4294967296.0 + 0.5)));
+    arm.code_rate = 32'(longint'($floor(chip_rate * d / 40.0e6 * 4294967296.0 + 0.5)));
+    arm.epoch = 32'(7000 + 37 * slot);
+    arm.chip = 0;
+    arm.frac = 0;
+    arm.int_len = 1;
+    arm.spacing = 4;
+    arm.partial = 0;
+    arm.wipe = 0;
+    arm.profile = 0;
+    lmk_track_bench::place_epoch(arm, longint'(lead));
+    arm.ms_in_bit = (7 * slot) % 20;
+    return arm;
+  endfunction
 
 endclass
