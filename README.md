@@ -73,6 +73,7 @@ Outside CI:
 | --- | --- |
 | `make synth`, `make synth-<unit>`, `make synth-top` | synthesis of each unit against the unit constraints, and of the whole design |
 | `make equiv` | equivalence of each unit's synthesized netlist with its RTL |
+| `make synth`, then `make pnr` | the release's layout: every unit laid out alone and proved, then the netlist of `make synth` at gate level, failing on any miss (see Layout below) |
 | `make pnr-unit UNIT=<unit>`, `make pnr-units`, `make pnr-unit-report` | the layout on IHP SG13G2 of every unit as a block, from one config and one SDC, with the proof of each routed netlist against its RTL (see `syn/pnr/README.rst`) |
 | `make pnr-top`, `make pnr-top-eq`, `make pnr-top-report` | the layout of the top from the routed units as blocks, the proof of its routed netlist with the units as black boxes, and its figures |
 | `make gatelevel`, `make gatelevel-synth`, `make drc DRC_DESIGN=<unit or top>` | gate-level runs of the routed units and top and of the netlist of `make synth-top`, and the PDK's DRC |
@@ -240,11 +241,18 @@ The dump and latch merges at the top pick their round-robin winner on one-hot wo
 ### Layout
 
 The layout and its figures are in `syn/pnr/README.rst`.
-The block is laid out in two levels: every unit alone as a block, from one config and one SDC (`make pnr-units`, figures by `make pnr-unit-report`), then the top from the routed units, with its own registers between them (`make pnr-top`).
+A release is laid out by `make synth` and then `make pnr`, from a clean checkout.
+The whole design is far past 40,000 cells, so `make pnr` lays it out unit by unit: every unit alone as a block, from one config and one SDC, two flows at a time, each proved equal to its RTL after the route, and then the netlist of `make synth` through `sys_reg_reset` at gate level from unknown values.
+It fails on any unit that misses a figure or could not be measured, and refuses to start without a passing `make synth` of the same commit, with a unit left out of `PNR_UNITS` or with uncommitted RTL or settings.
 The unit grid stops at Metal5 (TopMetal1 in the units of `LMK_TOP_LAYER_UNITS`: the loop, the bit synchronization and the aiding intake) and leaves TopMetal1 and TopMetal2 to the top.
-Every unit was laid out on the RTL of this release by `make pnr-unit UNIT=<unit>`, with the release of its reset timed as recovery and removal.
-Each is routed with no unrouted net, no DRC fault from the router and no antenna fault, with both supply nets joined, and its routed netlist is proved equal to its RTL.
-Each meets setup, hold, recovery and removal at both corners, except the bit synchronization (setup -0.141 ns at the slow corner, a known issue).
+
+On a clean checkout of `3f7ecd0` on eight cores, `make synth` passed in 3 minutes and `make pnr` in 28 minutes.
+Every unit is routed with no unrouted net, no DRC fault from the router and no antenna fault, with both supply nets joined, was timed at 12.5 ns with 0.25 ns of uncertainty and both delays on every port, and meets setup, hold, recovery and removal at both corners; every routed netlist is proved equal to its RTL.
+The thinnest margins are the loop's setup at the slow corner (+0.062 ns) and the bit synchronization's hold at the fast corner (+0.023 ns).
+The netlist of `make synth` passed `sys_reg_reset` with every control output known on all 19,558 cycles after reset.
+The top's own cells (the front-end pin registers, the reset synchronizer, the dump and latch merges and the strobe error edge, 19,065 cells) and the wires between the units are not laid out by `make pnr`; `make synth` times them with the units' netlists.
+
+The layout of the top from the routed units, with its own cells between them, is kept outside `make pnr`.
 The top layout (`make pnr-top`, 26 blocks on a die of 97.2 mm2, from the units at `da0e29f`) places its blocks from their sizes and reaches the global route in 15 minutes, but does not complete there: the wires between the blocks overflow the tracks over them (10.8 million tracks of overflow in the first routes, 7.7 million after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free and each unit's pins were placed without regard to its neighbors.
 Before the global route, the clock tree reaches its 1,792 sinks with 2.48 to 5.48 ns of latency, setup misses by 3.05 ns on placement estimates and hold is met at +0.020 ns, and the top's netlist after the clock tree was proved equal to its RTL with every unit a black box.
 The routes, the router's DRC, the antennas, the TopMetal1 check, the extracted slack at both corners, the proof of the routed top and the PDK's DRC of the top are therefore not measured, and `syn/pnr/README.rst` gives what the units' layouts must change.
@@ -258,8 +266,9 @@ Tests that fail and stay in the list are also named in `dv/tests/known_issues.tx
 | Item | Reason |
 | --- | --- |
 | Whole-design synthesis | the whole with each unit kept whole meets the 12.5 ns clock by the estimate (+0.43 ns, `make synth-top` on `4114a69`), and the paths between units and the top's own registers that its report shows meet by the netlist timing (+0.09 ns at worst), while a path between units into an endpoint with a worse path inside its unit, such as the record unit's drop counters, is not shown; the worst path inside a unit is in the front end's notch sections (-4.59 ns), and the netlist of the whole has not been repaired or laid out |
-| Layout of the top | the top from the routed units (`make pnr-top`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
-| Bit synchronization layout | the bit synchronization misses setup at the slow corner in its own layout, by 0.141 ns at best (`make pnr-unit UNIT=bsync` with the setup margin of the unit config and its own router seed, second attempt), on an output whose register the clock tree reaches late; every other unit meets both corners on the final RTL; the PDK's DRC ran on the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill (`make drc`) |
+| Layout of the top | `make pnr` lays out the units alone, as the block is past 40,000 cells, so the top's own 19,065 cells (pin registers, reset synchronizer, dump and latch merges) and the wires between units are timed only by `make synth` and not from a layout; the top from the routed units (`make pnr-top`, outside `make pnr`, from the units at `da0e29f`, without the aiding intake) does not complete: it places its blocks and reaches the global route, where the wires between blocks overflow the tracks over them (7.7 million tracks of overflow after five congestion iterations), because over a block only TopMetal1 and TopMetal2 are free, each unit's pins were placed without regard to its neighbors, and the unit constraints leave the wires between units no share of the cycle (outputs up to 2.75 ns after the clock, inputs taken at 2.0 ns); the routes, router DRC, antennas, TopMetal1 check, extracted slack at both corners, the routed top's proof and the PDK's DRC of the top are not measured (`syn/pnr/README.rst`) |
+| PDK DRC of the unit layouts | the PDK's DRC deck (`make drc`) ran on earlier layouts of the code generator, the time base and the register file and found density and coverage markers alone, as expected without metal fill; it was not run on the layouts of `make pnr` on `3f7ecd0`, so a fault that the router's own check misses may remain in them |
+| Layout cell views | the router reads the stock flow's views of the kit's standard cells (library revision 0.1.3, TopMetal1 pitch 2.28 um in its technology LEF), while synthesis, the proofs and the gate-level runs read the PDK's own (revision 0.1.4, pitch 3.28 um); the difference in timing and in the TopMetal1 routes of the loop, the bit synchronization and the aiding intake has not been measured |
 | Attitude state in flops | the per-slot phases and rates (3,888 bits), the per-pair half-cycle states (2,880 bits) and slip histories (2,988 bits) of lmk_att are held in flops, each array under the 4,096-bit size of a macro, so most of the unit's 14,490 registers are state |
 | Scheduler context in flops | the twelve context banks (27,648 bits) are held in flops, about 16 % of the cells outside the engines; two 64 x 64 macros a bank would hold them |
 | C/N0 at 25 dB-Hz | the closed-loop mean reads 2.0 to 7.8 dB low at 25 dB-Hz at GPS 1 and 10 ms and GLONASS 1, 5 and 20 ms (best figures in the table above, `make loop-targets`), so the C/N0 campaign fails on those points; the estimator alone reads within 1.3 dB of 25 dB-Hz at every length on phase-true prompts (`make test-one TEST=py_loop_bounds`), and each of the five low runs slipped (2, 18, 24, 99 and 9 half cycles) and held no lock over its last 200 ms, so the loss is the loop's and not the estimator's; from 30 dB-Hz up every length reads within 2 dB on the campaign's seed 1, while seeds 2 and 3 of the same campaign (`+ONLY=cn0 +SEED=<n>`) read GPS 20 ms at 30 dB-Hz 18.1 dB-Hz on seed 3 after slips, and every other point from 30 dB-Hz up within 2 dB |
