@@ -185,6 +185,8 @@ Every unit's synthesized netlist was proved equal to its RTL by `make equiv`, wi
 | lmk_att | 74,009 | proved | 43 |
 | lmk_aid | 3,963 | proved | 2 |
 
+The row of lmk_bsync is from before `c532da6`; its netlist on `c532da6` (71,538 cells) was proved by `make equiv EQUIV_UNITS=bsync`, with no time recorded, and its routed netlist by `make pnr`.
+
 ### Synthesis
 
 Synthesis runs at the slow corner (1.08 V, 125 C) against a 12.5 ns clock.
@@ -209,6 +211,9 @@ A second run on `8c188ea`, whose RTL is that of `4114a69`, gave the same figures
 | lmk_att | 74,009 | +0.14 ns | -2.07 / -60.5 ns | `make synth-att` |
 | lmk_aid | 3,963 | +0.49 ns | +1.11 ns | `make synth-aid` |
 | lmk_top, units kept whole | 1,283,344 | +0.43 ns | -4.59 / -15,961 ns | `make synth-top` |
+
+The bit synchronization changed after these runs (`c532da6`, its read address formed before the hazard check).
+`make synth` on `3f7ecd0` gave lmk_bsync 71,538 cells, +0.01 ns by the estimate and +0.15 ns by the netlist timing, and the whole 1,283,326 cells, +0.43 ns by the estimate and -4.59 / -15,969 ns by the netlist timing before repair, still inside the front end's notch sections; the other rows above were not run again.
 
 Every unit drives its outputs from flops, and the front-end pins pass one register at the top.
 `make synth-top` synthesizes every unit of `SYNTH_UNITS` once against the unit constraints (the engine and the front end once each), then the top from the units' netlists with each unit kept whole, and times the whole netlist, the paths between units included, against `syn/lmk_top.sdc` at 12.5 ns with 0.25 ns of uncertainty.
