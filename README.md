@@ -158,9 +158,9 @@ The loop section states no profile for 25 dB-Hz, so the campaign keeps its profi
 
 | Check | Figure | Target |
 | --- | --- | --- |
-| Test list | 135 entries on coverage builds, all passing, none listed as a known issue; the CI run took 36 minutes on eight cores, with the proofs and the mutants beside the test list | `bash .ci/run` (coverage run) |
+| Test list | 136 entries on coverage builds, all passing, none listed as a known issue; the CI run took 34 minutes on eight cores, with the proofs and the mutants beside the test list | `bash .ci/run` (coverage run) |
 | Line and branch coverage of the RTL | 98.6 % of lines and 97.1 % of branches, every unit at 93.8 % or more of both (the aiding intake 100 % and 100 %, the attitude unit 100 % and 99.3 %, the front end 99.6 % and 98.8 %, the loop 96.7 % and 95.9 %, the time base's branches the lowest); 66 of 70 cover points hit and the other four listed with their reasons in `dv/coverage/cover_points.txt` | `bash .ci/run` (the same checks as `make coverage`) |
-| Formal proofs | 28 proofs, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, the aiding intake's ready rule, level, exits and drain bound, the blanker's window flags and the DC removal's shift, and seventeen proofs of mutants equal to the design; 28 of 28 pass in the CI run, the aiding intake's by PDR in 1,665 s beside the list (about 6 minutes alone), which is why its limit is an hour | `make formal` (in the CI run) |
+| Formal proofs | 28 proofs, all full proofs by k-induction or PDR: ring replay of both bands, round timing and overruns, slot loads, the request sequencer's commit bound (200 cycles), the bank's shared-access bound (48 cycles), record order and no duplication with the source grant bounds (5 and 13 cycles), the code generator's grant bound (13 cycles) and response latency, the aiding intake's ready rule, level, exits and drain bound, the blanker's window flags and the DC removal's shift, and seventeen proofs of mutants equal to the design; 28 of 28 pass in the CI run, the aiding intake's by PDR in 1,767 s beside the list (about 6 minutes alone), which is why its limit is an hour | `make formal` (in the CI run) |
 | Mutants | 135 rows across all thirteen units (at least ten in the scheduler, engine, loop, bit synchronization, record unit, search, front end and attitude unit, six in the code generator, time base, register file and snapshot, five in the aiding intake with six more on the loop's aiding lines; 92 in control logic): 116 killed, 17 proved equivalent, 2 waived with their reasons, none surviving | `make mutants` (in the CI run) |
 | Equivalence of each unit's synthesized netlist with its RTL | 13 of 13 proved on the final RTL, the SRAM macros compared at their pins (see below) | `make equiv` |
 | Elaboration with the chip rules | no latch, loop, undriven or multiply driven net | `make elab` |
